@@ -1,0 +1,696 @@
+// Self-test of the reference model on hand-computed cases.
+`timescale 1ns / 1ps
+
+module amp_model_selftest;
+  import amp_pkg::*;
+  import amp_ref_model_pkg::*;
+
+  amp_ref_model model;
+  int errors = 0;
+  longint unsigned now_ts = 1000;
+  longint unsigned expected_seq = 0;  // event sequence numbers handed out so far
+  longint unsigned expected_rpt = 0;  // engine report stream number
+  longint unsigned expected_md = 0;
+  longint unsigned lane_rejects_seen = 0;
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR: selftest: %s", text);
+  endfunction
+
+  function automatic void send_bytes(int lane, byte unsigned data[], longint unsigned tod);
+    beat_t beats[$];
+    lane_result_t result;
+    bytes_to_beats(data, beats);
+    result = model.lane_frame(lane, beats, tod);
+  endfunction
+
+  function automatic void send(int lane, msg_fields_t fields);
+    byte unsigned data[];
+    msg_encode(fields, data);
+    send_bytes(lane, data, fields.ts + 100);
+  endfunction
+
+  // heartbeats on every other lane up to ts, so that everything up to ts is released
+  function automatic void release_up_to(longint unsigned ts);
+    for (int l = 0; l < NumLanes; l++) begin
+      if (model.watermark[l] < ts && model.lane_queue[l].size() == 0) begin
+        msg_fields_t fields = msg_fields(MSG_HEARTBEAT, 0, 0, 0, 0, ts, 0, 0, 0);
+        send(l, fields);
+      end
+    end
+  endfunction
+
+  function automatic void order(int lane, msg_type_e kind, int order_type, int side, int session,
+                                longint unsigned coid, int price, int unsigned qty);
+    now_ts += 10;
+    send(lane, msg_fields(kind, order_type, side, 0, session, now_ts, coid, price, qty));
+    release_up_to(now_ts);
+    expected_seq++;
+  endfunction
+
+  function automatic void admin(admin_op_e op, int instrument, int state, int lane, int session,
+                                int shift);
+    admin_cmd_t cmd = '0;
+    cmd.op = op;
+    cmd.tag = 16'(expected_seq + 16'h100);
+    cmd.instrument = 8'(instrument);
+    cmd.state = trading_state_e'(state);
+    cmd.lane = 3'(lane);
+    cmd.session = session_t'(session);
+    cmd.shift = bucket_shift_t'(shift);
+    model.admin(cmd);
+    expected_seq++;
+  endfunction
+
+  function automatic void expect_rpt(int rtype, int reason, int side, int order_type, int lane,
+                                     int session, longint unsigned coid, int price, int qty,
+                                     int leaves, int filled, int match_id, string label);
+    rpt_rec_t seen;
+    rpt_rec_t expected = '{default: 0};
+    string diff;
+    if (model.exp_rpt.size() == 0) begin
+      fail($sformatf("%s: no report", label));
+      return;
+    end
+    seen = model.exp_rpt.pop_front();
+    expected_rpt++;
+    expected.rtype = byte'(rtype);
+    expected.reason = byte'(reason);
+    expected.side = byte'(side);
+    expected.order_type = byte'(order_type);
+    expected.lane = byte'(lane);
+    expected.session = shortint'(session);
+    expected.stream_seq = expected_rpt;
+    expected.event_seq = expected_seq;
+    expected.ts = now_ts;
+    expected.coid = coid;
+    expected.price = price;
+    expected.qty = qty;
+    expected.leaves = leaves;
+    expected.filled = filled;
+    expected.match_id = match_id;
+    diff = rpt_diff(expected, seen, 1, 0);
+    if (diff != "") fail($sformatf("%s:%s\n  expected %s\n  model    %s", label, diff,
+                                   rpt_string(expected), rpt_string(seen)));
+  endfunction
+
+  function automatic void expect_admin(int op, int status, int instrument, string label);
+    rpt_rec_t seen;
+    int unsigned aux;
+    if (model.exp_rpt.size() == 0) begin
+      fail($sformatf("%s: no admin report", label));
+      return;
+    end
+    seen = model.exp_rpt.pop_front();
+    expected_rpt++;
+    aux = {8'(status), 4'b0, 4'(op), 16'(expected_seq - 1 + 16'h100)};
+    if (seen.rtype != RPT_ADMIN || seen.aux != aux || seen.event_seq != expected_seq ||
+        seen.stream_seq != expected_rpt || seen.instrument != instrument || !seen.ts_loose)
+      fail($sformatf("%s: expected admin aux=%08h, model %s", label, aux, rpt_string(seen)));
+  endfunction
+
+  function automatic void expect_md(int mtype, int side, int state, int price, longint unsigned qty,
+                                    int count, string label);
+    md_rec_t seen;
+    md_rec_t expected = '{default: 0};
+    string diff;
+    if (model.exp_md.size() == 0) begin
+      fail($sformatf("%s: no market data", label));
+      return;
+    end
+    seen = model.exp_md.pop_front();
+    expected_md++;
+    expected.mtype = byte'(mtype);
+    expected.side = byte'(side);
+    expected.state = byte'(state);
+    expected.stream_seq = expected_md;
+    expected.event_seq = expected_seq;
+    expected.price = price;
+    expected.qty = qty;
+    expected.count = count;
+    diff = md_diff(expected, seen);
+    if (diff != "") fail($sformatf("%s:%s\n  expected %s\n  model    %s", label, diff,
+                                   md_string(expected), md_string(seen)));
+  endfunction
+
+  function automatic void expect_quiet(string label);
+    if (model.exp_rpt.size() != 0)
+      fail($sformatf("%s: extra report %s", label, rpt_string(model.exp_rpt[0])));
+    if (model.exp_md.size() != 0)
+      fail($sformatf("%s: extra market data %s", label, md_string(model.exp_md[0])));
+    for (int l = 0; l < NumLanes; l++)
+      if (model.exp_lane_rej[l].size() != 0)
+        fail($sformatf("%s: extra lane reject on lane %0d", label, l));
+  endfunction
+
+  function automatic void expect_lane_reject(int lane, int reason, string label);
+    if (model.exp_lane_rej[lane].size() == 0) begin
+      fail($sformatf("%s: no lane reject", label));
+      return;
+    end
+    if (model.exp_lane_rej[lane][0].reason != reason)
+      fail($sformatf("%s: lane reject reason %0d, expected %0d", label,
+                     model.exp_lane_rej[lane][0].reason, reason));
+    void'(model.exp_lane_rej[lane].pop_front());
+  endfunction
+
+  function automatic instr_cfg_t config_of(int tick, int unsigned lot, int band_low, int band_high,
+                                           int unsigned max_qty, int unsigned dwell, int mrt_mode);
+    instr_cfg_t cfg = '0;
+    cfg.tick = tick;
+    cfg.lot = lot;
+    cfg.band_low = band_low;
+    cfg.band_high = band_high;
+    cfg.max_qty = max_qty;
+    cfg.ref_price = band_low;
+    cfg.dwell = dwell;
+    cfg.mrt_mode = mrt_mode_e'(mrt_mode);
+    return cfg;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CASES
+  // ---------------------------------------------------------------------------
+  task automatic codec_cases();
+    byte unsigned data[];
+    rpt_rec_t rec;
+    rpt_rec_t back;
+    md_rec_t md;
+    md_rec_t md_back;
+    dir_key_t key;
+    coid_t coid;
+
+    data = new[9];
+    foreach (data[i]) data[i] = byte'("123456789" >> (8 * (8 - i)));
+    if (crc32(data, 9) != 32'hCBF4_3926) fail("crc32 check value");
+
+    msg_encode(msg_fields(MSG_NEW, 0, 1, 0, 1, 1000, 'hA1, 150, 10), data);
+    if (get_le(data, MsgOffCrc, 4) != 32'hA44B_26F7) fail("message CRC");
+    if (data[MsgOffTimestamp] != 8'hE8 || data[MsgOffTimestamp+1] != 8'h03) fail("ts bytes");
+
+    key = dir_key(3'd3, 10'd17, 64'h0123_4567_89AB_CDEF);
+    if (dir_hash(key, DirHashPoly0) != dir_set_t'(32'h1BF2) ||
+        dir_hash(key, DirHashPoly1) != dir_set_t'(32'h1653))
+      fail("directory hash");
+    for (int n = 0; n < 3; n++) begin
+      coid = coid_for_sets(5, 9, 100, 200, n);
+      key = dir_key(3'd5, 10'd9, coid);
+      if (dir_hash(key, DirHashPoly0) != dir_set_t'(100) ||
+          dir_hash(key, DirHashPoly1) != dir_set_t'(200))
+        fail($sformatf("coid_for_sets %0d", n));
+    end
+
+    rec = '{default: 0};
+    rec.rtype = RPT_FILL;
+    rec.session = 16'h0302;
+    rec.stream_seq = 48'h1234_5678_9ABC;
+    rec.coid = 64'hFEDC_BA98_7654_3210;
+    rec.price = 32'hFFFF_FF9C;
+    rec.aux = 32'hA0B0_C0D0;
+    rpt_encode(rec, data);
+    if (data[RptOffSession] != 8'h02 || data[RptOffPrice+3] != 8'hFF || data[RptOffAux] != 8'hD0)
+      fail("report bytes");
+    back = rpt_decode(data);
+    if (rpt_diff(rec, back, 1, 0) != "") fail("report round trip");
+
+    md = '{default: 0};
+    md.mtype = MD_LEVEL;
+    md.stream_seq = 48'h0102_0304_0506;
+    md.qty = 48'hAB_CDEF_0123;
+    md.count = 7;
+    md_encode(md, data);
+    if (data[MdOffStreamSeq] != 8'h06 || data[MdOffQuantity+5] != 8'h00 ||
+        data[MdOffQuantity+4] != 8'hAB)
+      fail("market-data bytes");
+    md_back = md_decode(data);
+    if (md_diff(md, md_back) != "") fail("market-data round trip");
+  endtask
+
+  task automatic lane_cases();
+    byte unsigned data[];
+    beat_t beats[$];
+    lane_result_t result;
+
+    model.reset();
+    model.set_skew_bound(500);
+    model.write_lane_session(2, 7, 1, 16'h7777);
+
+    // accepted, with the account of the session
+    msg_encode(msg_fields(MSG_NEW, 1, 0, 3, 7, 100, 'h55, 10, 5), data);
+    bytes_to_beats(data, beats);
+    result = model.lane_frame(2, beats, 200);
+    if (!result.accepted || result.msg.account != 16'h7777 || result.msg.order_type != ORD_IOC)
+      fail("accepted message");
+
+    // truncated after two beats: type, session and ts present, coid zero
+    msg_encode(msg_fields(MSG_NEW, 0, 0, 3, 7, 150, 'h66, 10, 5), data);
+    bytes_to_beats(data, beats);
+    beats = beats[0:1];
+    result = model.lane_frame(2, beats, 200);
+    if (result.reason != RSN_TRUNCATED || result.reject.ts != 150 || result.reject.coid != 0 ||
+        result.reject.order_type != MSG_NEW || result.reject.session != 7 ||
+        result.reject.instrument != 3)
+      fail("truncated");
+
+    // overlong by one beat
+    bytes_to_beats(data, beats);
+    beats.push_back('0);
+    result = model.lane_frame(2, beats, 200);
+    if (result.reason != RSN_OVERLONG || result.reject.coid != 'h66) fail("overlong");
+
+    // one bit flipped
+    bytes_to_beats(data, beats);
+    beats[3][17] = !beats[3][17];
+    result = model.lane_frame(2, beats, 200);
+    if (result.reason != RSN_CRC) fail("crc");
+
+    // type 6, and type 0
+    msg_encode(msg_fields(msg_type_e'(6), 0, 0, 3, 7, 150, 'h66, 10, 5), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_TYPE) fail("type 6");
+    msg_encode(msg_fields(msg_type_e'(0), 0, 0, 3, 7, 150, 'h66, 10, 5), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_TYPE) fail("type 0");
+
+    // reserved: byte 40 set; a cancel with a price; a heartbeat with a session
+    msg_encode(msg_fields(MSG_NEW, 0, 0, 3, 7, 150, 'h66, 10, 5), data);
+    data[40] = 8'h01;
+    msg_seal(data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_RESERVED) fail("reserved byte 40");
+    msg_encode(msg_fields(MSG_CANCEL, 0, 0, 3, 7, 150, 'h66, 10, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_RESERVED) fail("reserved cancel price");
+    msg_encode(msg_fields(MSG_HEARTBEAT, 0, 0, 0, 7, 150, 0, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_RESERVED) fail("reserved heartbeat session");
+    msg_encode(msg_fields(MSG_CANCEL, 1, 0, 3, 7, 150, 'h66, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_RESERVED) fail("reserved cancel order type");
+
+    // field: order type 4, side 2 on a new order, instrument out of range, session 1024
+    msg_encode(msg_fields(MSG_NEW, 4, 0, 3, 7, 150, 'h66, 10, 5), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_FIELD) fail("field order type");
+    msg_encode(msg_fields(MSG_NEW, 0, 2, 3, 7, 150, 'h66, 10, 5), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_FIELD) fail("field side");
+    msg_encode(msg_fields(MSG_NEW, 0, 0, NumInstruments, 7, 150, 'h66, 10, 5), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_FIELD) fail("field instrument");
+    msg_encode(msg_fields(MSG_CANCEL, 0, 0, 3, 1024, 150, 'h66, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_FIELD) fail("field session");
+    msg_encode(msg_fields(MSG_MASS_CANCEL, 0, 3, 255, 7, 150, 0, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_FIELD) fail("field mass cancel side 3");
+
+    // session not enabled
+    msg_encode(msg_fields(MSG_NEW, 0, 0, 3, 8, 150, 'h66, 10, 5), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_SESSION) fail("session");
+
+    // regression at equal and lower timestamps, then a heartbeat moves it
+    msg_encode(msg_fields(MSG_CANCEL, 0, 0, 3, 7, 100, 'h66, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_TS_REGRESSION) fail("regression equal");
+    msg_encode(msg_fields(MSG_HEARTBEAT, 0, 0, 0, 0, 160, 0, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (!model.lane_frame(2, beats, 200).accepted) fail("heartbeat");
+    msg_encode(msg_fields(MSG_CANCEL, 0, 0, 3, 7, 155, 'h66, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_TS_REGRESSION) fail("regression below");
+
+    // future skew: tod 200 and bound 500, so 700 passes and 701 fails
+    msg_encode(msg_fields(MSG_CANCEL, 0, 0, 3, 7, 701, 'h66, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (model.lane_frame(2, beats, 200).reason != RSN_TS_FUTURE) fail("future");
+    msg_encode(msg_fields(MSG_CANCEL, 0, 0, 3, 7, 700, 'h66, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (!model.lane_frame(2, beats, 200).accepted) fail("future bound");
+
+    // a valid mass cancel of all instruments and both sides
+    msg_encode(msg_fields(MSG_MASS_CANCEL, 0, 2, 255, 7, 800, 0, 0, 0), data);
+    bytes_to_beats(data, beats);
+    if (!model.lane_frame(2, beats, 900).accepted) fail("mass cancel fields");
+
+    if (model.exp_lane_rej[2].size() != 18) fail($sformatf("lane rejects %0d", model.exp_lane_rej[2].size()));
+    if (model.lane_accepts[2] != 4) fail("lane accepts");
+  endtask
+
+  // ties between lanes take turns: base moves past the first lane of each tie group
+  task automatic sequencing_cases();
+    int expected_lanes[$];
+    int order_lanes[$];
+    model.reset();
+    model.set_skew_bound(1000);
+    for (int l = 0; l < NumLanes; l++) model.write_lane_session(l, 0, 1, l);
+
+    // lanes 0 and 1 tie at 100, 200 and 300; lane 5 alone at 250
+    for (int t = 1; t <= 3; t++) begin
+      send(0, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 100 * t, t, 0, 0));
+      send(1, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 100 * t, t, 0, 0));
+    end
+    send(5, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 250, 9, 0, 0));
+    if (model.released.size() != 0) fail("released before the watermarks pass");
+    for (int l = 2; l < NumLanes; l++)
+      send(l, msg_fields(MSG_HEARTBEAT, 0, 0, 0, 0, 300, 0, 0, 0));
+    expected_lanes = '{0, 1, 1, 0, 5, 0, 1};
+    foreach (model.released[i]) order_lanes.push_back(model.released[i].lane);
+    if (order_lanes != expected_lanes) fail($sformatf("two-lane ties %p", order_lanes));
+    if (model.rank_base != 1) fail($sformatf("base after two-lane ties %0d", model.rank_base));
+    foreach (model.released[i])
+      if (model.released[i].seq != i + 1) fail("sequence numbers");
+
+    // eight-lane ties: base 1, then 2, then 3
+    model.released.delete();
+    order_lanes.delete();
+    for (int t = 4; t <= 6; t++)
+      for (int l = 0; l < NumLanes; l++) send(l, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 100 * t, t, 0, 0));
+    expected_lanes = '{1, 2, 3, 4, 5, 6, 7, 0, 2, 3, 4, 5, 6, 7, 0, 1, 3, 4, 5, 6, 7, 0, 1, 2};
+    foreach (model.released[i]) order_lanes.push_back(model.released[i].lane);
+    if (order_lanes != expected_lanes) fail($sformatf("eight-lane ties %p", order_lanes));
+
+    // a lone message leaves the base where it is
+    send(6, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 700, 7, 0, 0));
+    for (int l = 0; l < NumLanes; l++)
+      if (l != 6) send(l, msg_fields(MSG_HEARTBEAT, 0, 0, 0, 0, 700, 0, 0, 0));
+    if (model.rank_base != 4) fail("base after a lone message");
+    // the engine rejected every cancel as SESSION_CLOSED
+    if (model.exp_rpt.size() != 32) fail($sformatf("sequencing reports %0d", model.exp_rpt.size()));
+  endtask
+
+  task automatic engine_cases();
+    int rpt_before;
+    model.reset();
+    model.set_skew_bound(1000);
+    expected_seq = 0;
+    expected_rpt = 0;
+    expected_md = 0;
+    model.write_lane_session(0, 1, 1, 11);
+    model.write_lane_session(1, 2, 1, 22);
+    model.write_lane_session(1, 3, 1, 33);
+
+    // instrument 0: tick 5, lot 10, band 100 to 200 (levels 0 to 20), max 1000
+    model.write_shadow(0, config_of(5, 10, 100, 200, 1000, 0, MRT_OFF));
+    admin(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0);
+    expect_admin(ADM_STATE, CMT_BAD_TICK, 0, "state before commit");
+    admin(ADM_COMMIT, 0, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_OK, 0, "commit");
+    admin(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0);
+    expect_admin(ADM_STATE, CMT_OK, 0, "continuous");
+    expect_md(MD_STATE, 0, TS_CONTINUOUS, 0, 0, 0, "state md");
+    admin(ADM_SESSION_UP, 0, 0, 0, 1, 0);
+    expect_admin(ADM_SESSION_UP, CMT_OK, 0, "session up 0.1");
+    admin(ADM_SESSION_UP, 0, 0, 1, 2, 0);
+    expect_admin(ADM_SESSION_UP, CMT_OK, 0, "session up 1.2");
+    expect_quiet("setup");
+
+    // two asks, then a buy that takes both levels
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hA1, 150, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 0, 1, 'hA1, 150, 20, 20, 0, 0, "ack A1");
+    expect_md(MD_LEVEL, 1, 0, 150, 20, 1, "level A1");
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hA2, 145, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 0, 1, 'hA2, 145, 20, 20, 0, 0, "ack A2");
+    expect_md(MD_LEVEL, 1, 0, 145, 20, 1, "level A2");
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hB1, 150, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 2, 'hB1, 150, 30, 30, 0, 0, "ack B1");
+    expect_rpt(RPT_FILL, 0, 0, 0, 1, 2, 'hB1, 145, 20, 10, 20, 1, "fill B1 1");
+    expect_rpt(RPT_FILL, 0, 1, 0, 0, 1, 'hA2, 145, 20, 0, 20, 1, "fill A2");
+    expect_rpt(RPT_FILL, 0, 0, 0, 1, 2, 'hB1, 150, 10, 0, 30, 2, "fill B1 2");
+    expect_rpt(RPT_FILL, 0, 1, 0, 0, 1, 'hA1, 150, 10, 10, 10, 2, "fill A1");
+    expect_md(MD_TRADE, 0, 0, 145, 20, 1, "trade 1");
+    expect_md(MD_LEVEL, 1, 0, 145, 0, 0, "level 145 empty");
+    expect_md(MD_TRADE, 0, 0, 150, 10, 2, "trade 2");
+    expect_md(MD_LEVEL, 1, 0, 150, 10, 1, "level 150");
+    expect_quiet("cross");
+
+    // cancel of the rest; the filled ask's ID is free again
+    order(0, MSG_CANCEL, 0, 1, 1, 'hA1, 0, 0);
+    expect_rpt(RPT_ACK_CANCEL, 0, 1, 0, 0, 1, 'hA1, 150, 10, 0, 10, 0, "cancel A1");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "level 150 empty");
+    order(0, MSG_CANCEL, 0, 1, 1, 'hA2, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_UNKNOWN_ID, 1, 0, 0, 1, 'hA2, 0, 0, 0, 0, 0, "cancel filled");
+
+    // validation of new orders
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hC1, 120, 0);
+    expect_rpt(RPT_REJECT, RSN_QTY_ZERO, 0, 0, 0, 1, 'hC1, 120, 0, 0, 0, 0, "qty zero");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hC1, 120, 1010);
+    expect_rpt(RPT_REJECT, RSN_QTY_MAX, 0, 0, 0, 1, 'hC1, 120, 1010, 0, 0, 0, "qty max");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hC1, 205, 10);
+    expect_rpt(RPT_REJECT, RSN_PRICE_BAND, 0, 0, 0, 1, 'hC1, 205, 10, 0, 0, 0, "band high");
+    order(0, MSG_NEW, ORD_IOC, 0, 1, 'hC1, 95, 10);
+    expect_rpt(RPT_REJECT, RSN_PRICE_BAND, 0, 1, 0, 1, 'hC1, 95, 10, 0, 0, 0, "band low");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hC1, 103, 10);
+    expect_rpt(RPT_REJECT, RSN_TICK, 0, 0, 0, 1, 'hC1, 103, 10, 0, 0, 0, "tick");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hC1, 120, 15);
+    expect_rpt(RPT_REJECT, RSN_LOT, 0, 0, 0, 1, 'hC1, 120, 15, 0, 0, 0, "lot");
+    order(0, MSG_NEW, ORD_MARKET, 0, 1, 'hC1, 3, 15);
+    expect_rpt(RPT_REJECT, RSN_LOT, 0, 3, 0, 1, 'hC1, 3, 15, 0, 0, 0, "market skips band");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hD1, 120, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hD1, 120, 10, 10, 0, 0, "ack D1");
+    expect_md(MD_LEVEL, 0, 0, 120, 10, 1, "level D1");
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hD1, 190, 10);
+    expect_rpt(RPT_REJECT, RSN_DUPLICATE_ID, 1, 0, 0, 1, 'hD1, 190, 10, 0, 0, 0, "duplicate");
+    order(1, MSG_NEW, ORD_LIMIT, 1, 3, 'hD1, 190, 10);
+    expect_rpt(RPT_REJECT, RSN_SESSION_CLOSED, 1, 0, 1, 3, 'hD1, 190, 10, 0, 0, 0, "closed");
+    order(0, MSG_CANCEL, 0, 1, 1, 'hD1, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_MISMATCH, 1, 0, 0, 1, 'hD1, 0, 0, 0, 0, 0, "mismatch");
+    expect_quiet("validation");
+
+    // IOC remainder, FOK kill, FOK fill, market remainder
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'hE1, 140, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 1, 2, 'hE1, 140, 10, 10, 0, 0, "ack E1");
+    expect_md(MD_LEVEL, 1, 0, 140, 10, 1, "level E1");
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'hE2, 160, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 1, 2, 'hE2, 160, 20, 20, 0, 0, "ack E2");
+    expect_md(MD_LEVEL, 1, 0, 160, 20, 1, "level E2");
+    order(0, MSG_NEW, ORD_FOK, 0, 1, 'hF1, 150, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 2, 0, 1, 'hF1, 150, 20, 20, 0, 0, "ack FOK kill");
+    expect_rpt(RPT_CANCELLED, RSN_FOK_KILL, 0, 2, 0, 1, 'hF1, 150, 20, 0, 0, 0, "FOK kill");
+    expect_quiet("FOK kill");
+    order(0, MSG_NEW, ORD_IOC, 0, 1, 'hF2, 150, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 1, 0, 1, 'hF2, 150, 30, 30, 0, 0, "ack IOC");
+    expect_rpt(RPT_FILL, 0, 0, 1, 0, 1, 'hF2, 140, 10, 20, 10, 3, "fill IOC");
+    expect_rpt(RPT_FILL, 0, 1, 0, 1, 2, 'hE1, 140, 10, 0, 10, 3, "fill E1");
+    expect_rpt(RPT_CANCELLED, RSN_IOC_REMAINDER, 0, 1, 0, 1, 'hF2, 150, 20, 0, 10, 0, "IOC rest");
+    expect_md(MD_TRADE, 0, 0, 140, 10, 3, "trade IOC");
+    expect_md(MD_LEVEL, 1, 0, 140, 0, 0, "level 140 empty");
+    order(0, MSG_NEW, ORD_FOK, 0, 1, 'hF3, 160, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 2, 0, 1, 'hF3, 160, 10, 10, 0, 0, "ack FOK");
+    expect_rpt(RPT_FILL, 0, 0, 2, 0, 1, 'hF3, 160, 10, 0, 10, 4, "fill FOK");
+    expect_rpt(RPT_FILL, 0, 1, 0, 1, 2, 'hE2, 160, 10, 10, 10, 4, "fill E2");
+    expect_md(MD_TRADE, 0, 0, 160, 10, 4, "trade FOK");
+    expect_md(MD_LEVEL, 1, 0, 160, 10, 1, "level 160");
+    order(1, MSG_NEW, ORD_MARKET, 1, 2, 'h61, 0, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 3, 1, 2, 'h61, 0, 30, 30, 0, 0, "ack market");
+    expect_rpt(RPT_FILL, 0, 1, 3, 1, 2, 'h61, 120, 10, 20, 10, 5, "fill market");
+    expect_rpt(RPT_FILL, 0, 0, 0, 0, 1, 'hD1, 120, 10, 0, 10, 5, "fill D1");
+    expect_rpt(RPT_CANCELLED, RSN_MARKET_REMAIN, 1, 3, 1, 2, 'h61, 0, 20, 0, 10, 0, "market rest");
+    expect_md(MD_TRADE, 1, 0, 120, 10, 5, "trade market");
+    expect_md(MD_LEVEL, 0, 0, 120, 0, 0, "level 120 empty");
+    expect_quiet("order types");
+
+    // replace: reduce in place, then move, then below the filled quantity
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h71, 130, 50);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'h71, 130, 50, 50, 0, 0, "ack H1");
+    expect_md(MD_LEVEL, 0, 0, 130, 50, 1, "level H1");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h72, 130, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'h72, 130, 20, 20, 0, 0, "ack H2");
+    expect_md(MD_LEVEL, 0, 0, 130, 70, 2, "level H1 H2");
+    order(0, MSG_REPLACE, 0, 0, 1, 'h71, 130, 40);
+    expect_rpt(RPT_ACK_REPLACE, 0, 0, 0, 0, 1, 'h71, 130, 40, 40, 0, 0, "reduce H1");
+    expect_md(MD_LEVEL, 0, 0, 130, 60, 2, "level reduced");
+    // H1 keeps the head of the level, so a sell of 10 takes from H1
+    order(1, MSG_NEW, ORD_IOC, 1, 2, 'h91, 130, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 1, 1, 2, 'h91, 130, 10, 10, 0, 0, "ack J1");
+    expect_rpt(RPT_FILL, 0, 1, 1, 1, 2, 'h91, 130, 10, 0, 10, 6, "fill J1");
+    expect_rpt(RPT_FILL, 0, 0, 0, 0, 1, 'h71, 130, 10, 30, 10, 6, "fill H1");
+    expect_md(MD_TRADE, 1, 0, 130, 10, 6, "trade J1");
+    expect_md(MD_LEVEL, 0, 0, 130, 50, 2, "level after J1");
+    // H1 up to 60 at the same price loses its place behind H2
+    order(0, MSG_REPLACE, 0, 0, 1, 'h71, 130, 60);
+    expect_rpt(RPT_ACK_REPLACE, 0, 0, 0, 0, 1, 'h71, 130, 60, 50, 10, 0, "grow H1");
+    expect_md(MD_LEVEL, 0, 0, 130, 70, 2, "level grown");
+    order(1, MSG_NEW, ORD_IOC, 1, 2, 'h92, 130, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 1, 1, 2, 'h92, 130, 10, 10, 0, 0, "ack J2");
+    expect_rpt(RPT_FILL, 0, 1, 1, 1, 2, 'h92, 130, 10, 0, 10, 7, "fill J2");
+    expect_rpt(RPT_FILL, 0, 0, 0, 0, 1, 'h72, 130, 10, 10, 10, 7, "fill H2");
+    expect_md(MD_TRADE, 1, 0, 130, 10, 7, "trade J2");
+    expect_md(MD_LEVEL, 0, 0, 130, 60, 2, "level after J2");
+    // H2 moves up through the ask at 160 and rests the remainder
+    order(0, MSG_REPLACE, 0, 0, 1, 'h72, 165, 30);
+    expect_rpt(RPT_ACK_REPLACE, 0, 0, 0, 0, 1, 'h72, 165, 30, 20, 10, 0, "move H2");
+    expect_rpt(RPT_FILL, 0, 0, 0, 0, 1, 'h72, 160, 10, 10, 20, 8, "fill H2 moved");
+    expect_rpt(RPT_FILL, 0, 1, 0, 1, 2, 'hE2, 160, 10, 0, 20, 8, "fill E2 out");
+    expect_md(MD_TRADE, 0, 0, 160, 10, 8, "trade H2");
+    expect_md(MD_LEVEL, 1, 0, 160, 0, 0, "level 160 empty");
+    expect_md(MD_LEVEL, 0, 0, 130, 50, 1, "old level H2");
+    expect_md(MD_LEVEL, 0, 0, 165, 10, 1, "new level H2");
+    // H2 has filled 20, so a new total of 20 cancels it
+    order(0, MSG_REPLACE, 0, 0, 1, 'h72, 165, 20);
+    expect_rpt(RPT_CANCELLED, RSN_REPLACE_FILLED, 0, 0, 0, 1, 'h72, 165, 10, 0, 20, 0,
+               "replace filled");
+    expect_md(MD_LEVEL, 0, 0, 165, 0, 0, "level 165 empty");
+    order(0, MSG_REPLACE, 0, 0, 1, 'h71, 132, 60);
+    expect_rpt(RPT_REJECT, RSN_TICK, 0, 0, 0, 1, 'h71, 132, 60, 0, 0, 0, "replace tick");
+    order(0, MSG_REPLACE, 0, 1, 1, 'h71, 130, 60);
+    expect_rpt(RPT_REJECT, RSN_MISMATCH, 1, 0, 0, 1, 'h71, 130, 60, 0, 0, 0, "replace side");
+    expect_quiet("replace");
+
+    // halted: new and replace rejected, cancel accepted
+    admin(ADM_STATE, 0, TS_HALTED, 0, 0, 0);
+    expect_admin(ADM_STATE, CMT_OK, 0, "halt");
+    expect_md(MD_STATE, 0, TS_HALTED, 0, 0, 0, "halt md");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h31, 120, 10);
+    expect_rpt(RPT_REJECT, RSN_STATE, 0, 0, 0, 1, 'h31, 120, 10, 0, 0, 0, "state new");
+    order(0, MSG_REPLACE, 0, 0, 1, 'h71, 130, 20);
+    expect_rpt(RPT_REJECT, RSN_STATE, 0, 0, 0, 1, 'h71, 130, 20, 0, 0, 0, "state replace");
+
+    // commits: book not empty for a tick change, fine for max_qty and dwell
+    model.write_shadow(0, config_of(10, 10, 100, 200, 1000, 0, MRT_OFF));
+    admin(ADM_COMMIT, 0, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_BOOK_NOT_EMPTY, 0, "tick change with orders");
+    model.write_shadow(0, config_of(5, 10, 100, 200, 2000, 1000, MRT_REJECT));
+    admin(ADM_COMMIT, 0, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_OK, 0, "dwell commit");
+    model.write_shadow(0, config_of(5, 10, 100, 200, 2000, 15361, MRT_REJECT));
+    admin(ADM_COMMIT, 0, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_DWELL_TOO_LONG, 0, "dwell too long");
+    model.write_shadow(1, config_of(0, 1, 0, 10, 10, 0, MRT_OFF));
+    admin(ADM_COMMIT, 1, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_BAD_TICK, 1, "bad tick");
+    model.write_shadow(1, config_of(1, 0, 0, 10, 10, 0, MRT_OFF));
+    admin(ADM_COMMIT, 1, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_BAD_LOT, 1, "bad lot");
+    model.write_shadow(1, config_of(3, 1, 0, 10, 10, 0, MRT_OFF));
+    admin(ADM_COMMIT, 1, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_BAD_BAND, 1, "band not a tick multiple");
+    model.write_shadow(1, config_of(1, 1, 10, 0, 10, 0, MRT_OFF));
+    admin(ADM_COMMIT, 1, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_BAD_BAND, 1, "band reversed");
+    model.write_shadow(1, config_of(1, 1, -100, 412, 10, 0, MRT_OFF));
+    admin(ADM_COMMIT, 1, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_BAND_TOO_WIDE, 1, "band 512 ticks");
+    model.write_shadow(1, config_of(1, 1, -100, 411, 10, 0, MRT_OFF));
+    admin(ADM_COMMIT, 1, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_OK, 1, "band 511 ticks");
+    admin(ADM_COMMIT, 200, 0, 0, 0, 0);
+    expect_admin(ADM_COMMIT, CMT_BAD_INSTRUMENT, 200, "commit instrument");
+    admin(ADM_STATE, 0, TS_AUCTION, 0, 0, 0);
+    expect_admin(ADM_STATE, CMT_BAD_STATE, 0, "auction");
+    admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 5);
+    expect_admin(ADM_BUCKET_SHIFT, CMT_BAD_SHIFT, 0, "shift 5");
+    admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 12);
+    expect_admin(ADM_BUCKET_SHIFT, CMT_BOOK_NOT_EMPTY, 0, "shift with orders");
+
+    // MRT reject: dwell 1000, cancel one ns early then at exactly the dwell
+    admin(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0);
+    expect_admin(ADM_STATE, CMT_OK, 0, "continuous again");
+    expect_md(MD_STATE, 0, TS_CONTINUOUS, 0, 0, 0, "continuous md");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h41, 110, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'h41, 110, 10, 10, 0, 0, "ack M1");
+    expect_md(MD_LEVEL, 0, 0, 110, 10, 1, "level M1");
+    now_ts += 1000 - 1 - 10;
+    order(0, MSG_CANCEL, 0, 0, 1, 'h41, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_MRT, 0, 0, 0, 1, 'h41, 0, 0, 0, 0, 0, "cancel at dwell - 1");
+    now_ts -= 10 - 1;
+    order(0, MSG_CANCEL, 0, 0, 1, 'h41, 0, 0);
+    expect_rpt(RPT_ACK_CANCEL, 0, 0, 0, 0, 1, 'h41, 110, 10, 0, 0, 0, "cancel at dwell");
+    expect_md(MD_LEVEL, 0, 0, 110, 0, 0, "level M1 empty");
+    // H1 entered long ago, so its replace is eligible
+    order(0, MSG_REPLACE, 0, 0, 1, 'h71, 130, 30);
+    expect_rpt(RPT_ACK_REPLACE, 0, 0, 0, 0, 1, 'h71, 130, 30, 20, 10, 0, "replace old H1");
+    expect_md(MD_LEVEL, 0, 0, 130, 20, 1, "level H1 reduced");
+    order(0, MSG_REPLACE, 0, 0, 1, 'h71, 135, 30);
+    expect_rpt(RPT_ACK_REPLACE, 0, 0, 0, 0, 1, 'h71, 135, 30, 20, 10, 0, "move H1");
+    expect_md(MD_LEVEL, 0, 0, 130, 0, 0, "old level H1");
+    expect_md(MD_LEVEL, 0, 0, 135, 20, 1, "new level H1");
+    order(0, MSG_REPLACE, 0, 0, 1, 'h71, 135, 20);
+    expect_rpt(RPT_REJECT, RSN_MRT, 0, 0, 0, 1, 'h71, 135, 20, 0, 0, 0, "replace young H1");
+    expect_quiet("mrt");
+
+    // session down closes the session for every order message
+    admin(ADM_SESSION_DOWN, 0, 0, 0, 1, 0);
+    expect_admin(ADM_SESSION_DOWN, CMT_OK, 0, "session down");
+    order(0, MSG_CANCEL, 0, 0, 1, 'h71, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_SESSION_CLOSED, 0, 0, 0, 1, 'h71, 0, 0, 0, 0, 0, "closed cancel");
+    expect_quiet("session down");
+    if (model.resting_count() != 1) fail($sformatf("resting %0d", model.resting_count()));
+  endtask
+
+  // both candidate sets full, then the lane's overflow entry, then full
+  task automatic directory_cases();
+    int set0 = 77;
+    int set1 = 1234 % DirSetsPerBank;
+    model.reset();
+    model.set_skew_bound(1000);
+    expected_seq = 0;
+    expected_rpt = 0;
+    expected_md = 0;
+    model.write_lane_session(3, 4, 1, 1);
+    model.write_lane_session(4, 4, 1, 2);
+    model.write_shadow(0, config_of(1, 1, 0, 100, 1000, 0, MRT_OFF));
+    admin(ADM_COMMIT, 0, 0, 0, 0, 0);
+    admin(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0);
+    admin(ADM_SESSION_UP, 0, 0, 3, 4, 0);
+    admin(ADM_SESSION_UP, 0, 0, 4, 4, 0);
+    model.exp_rpt.delete();
+    model.exp_md.delete();
+    expected_rpt = 4;
+    expected_md = 1;
+
+    for (int n = 0; n < 10; n++) begin
+      coid_t coid = coid_for_sets(3, 4, set0, set1, n);
+      order(3, MSG_NEW, ORD_LIMIT, 0, 4, coid, 10, 1);
+      if (n < 9) begin
+        expect_rpt(RPT_ACK_NEW, 0, 0, 0, 3, 4, coid, 10, 1, 1, 0, 0, $sformatf("fill set %0d", n));
+        expect_md(MD_LEVEL, 0, 0, 10, n + 1, n + 1, "level");
+      end else begin
+        expect_rpt(RPT_REJECT, RSN_DIRECTORY_FULL, 0, 0, 3, 4, coid, 10, 1, 0, 0, 0, "full lane 3");
+      end
+    end
+    if (model.ways_used(0, set0) != 4 || model.ways_used(1, set1) != 4 || !model.cam_used[3])
+      fail("directory placement");
+
+    // lane 4 still has its own overflow entry, and a cancel frees a way for anyone
+    for (int n = 0; n < 2; n++) begin
+      coid_t coid = coid_for_sets(4, 4, set0, set1, n);
+      order(4, MSG_NEW, ORD_LIMIT, 0, 4, coid, 10, 1);
+      if (n == 0) begin
+        expect_rpt(RPT_ACK_NEW, 0, 0, 0, 4, 4, coid, 10, 1, 1, 0, 0, "lane 4 overflow");
+        expect_md(MD_LEVEL, 0, 0, 10, 10, 10, "level");
+      end else
+        expect_rpt(RPT_REJECT, RSN_DIRECTORY_FULL, 0, 0, 4, 4, coid, 10, 1, 0, 0, 0, "full lane 4");
+    end
+    order(3, MSG_CANCEL, 0, 0, 4, coid_for_sets(3, 4, set0, set1, 2), 0, 0);
+    expect_rpt(RPT_ACK_CANCEL, 0, 0, 0, 3, 4, coid_for_sets(3, 4, set0, set1, 2), 10, 1, 0, 0, 0,
+               "cancel way");
+    expect_md(MD_LEVEL, 0, 0, 10, 9, 9, "level");
+    order(4, MSG_NEW, ORD_LIMIT, 0, 4, coid_for_sets(4, 4, set0, set1, 1), 10, 1);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 4, 4, coid_for_sets(4, 4, set0, set1, 1), 10, 1, 1, 0, 0,
+               "freed way");
+    expect_md(MD_LEVEL, 0, 0, 10, 10, 10, "level");
+    expect_quiet("directory");
+  endtask
+
+  initial begin
+    model = new();
+    codec_cases();
+    lane_cases();
+    sequencing_cases();
+    engine_cases();
+    directory_cases();
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d model self-test errors", errors);
+      $fatal(1, "model self-test failed");
+    end
+    $finish;
+  end
+
+endmodule
