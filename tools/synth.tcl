@@ -1,0 +1,102 @@
+# Synthesis of one build for the ASAP7 slow corner.
+# Words: top=NAME files=LIST.f sdc=FILE out=DIR threads=N reset=PORT dont_use={PATTERNS} libs={FILES}
+# The cell libraries come first in libs and the macro libraries last, since the first sets the units.
+
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
+    error "synth.tcl: expected key=value, got '$word'"
+  }
+  set option($key) $value
+}
+foreach key {top files sdc out threads libs} {
+  if {![info exists option($key)]} {
+    error "synth.tcl: $key= is missing"
+  }
+}
+foreach key {dont_use reset} {
+  if {![info exists option($key)]} {
+    set option($key) {}
+  }
+}
+
+# FILE LIST
+proc read_file_list {path} {
+  set sources {}
+  set defines {}
+  set includes {}
+  set channel [open $path r]
+  foreach line [split [read $channel] "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {#.*$} $line {} line
+    foreach word $line {
+      if {[regexp {^\+define\+(.*)$} $word -> names]} {
+        foreach name [split $names +] {
+          if {$name ne ""} {
+            lappend defines $name
+          }
+        }
+      } elseif {[regexp {^\+incdir\+(.*)$} $word -> folders]} {
+        foreach folder [split $folders +] {
+          if {$folder ne ""} {
+            lappend includes $folder
+          }
+        }
+      } elseif {[string match *.vlt $word]} {
+        continue
+      } else {
+        lappend sources $word
+      }
+    }
+  }
+  close $channel
+  return [list $sources $defines $includes]
+}
+
+lassign [read_file_list $option(files)] sources defines includes
+set read_words [list -top $option(top)]
+foreach name $defines {
+  lappend read_words -define $name
+}
+foreach folder $includes {
+  lappend read_words -include $folder
+}
+
+# LIBRARIES AND SOURCES
+file mkdir $option(out)
+set_thread_count $option(threads)
+foreach library $option(libs) {
+  read_liberty $library
+}
+if {[llength $option(dont_use)] > 0} {
+  set_dont_use $option(dont_use)
+}
+read_rtl {*}$read_words {*}$sources
+if {$option(reset) ne ""} {
+  set_reset_inputs $option(reset)
+}
+set_design_rules -same_polarity
+read_sdc $option(sdc)
+
+# SYNTHESIS
+synthesize -stages $option(out)/stages
+write_netlist $option(out)/$option(top).v
+
+# REPORTS
+report_results > $option(out)/results.txt
+report_cell_usage > $option(out)/cells.txt
+report_checks -path_count 20 > $option(out)/timing.txt
+
+set cells [get_cells *]
+set macros 0
+foreach cell $cells {
+  if {[get_property $cell is_macro]} {
+    incr macros
+  }
+}
+set slack [worst_slack -max]
+set summary [open $option(out)/summary.txt w]
+puts $summary "cells [llength $cells]"
+puts $summary "macros $macros"
+puts $summary "worst_slack_ps $slack"
+close $summary
+puts "cells [llength $cells], macros $macros, worst slack $slack ps"

@@ -1,0 +1,84 @@
+# Commands of the team's simulator (poppy), synthesis (gatesyn), equivalence checker (eqcheck)
+# and router (laypnr). The Makefile reaches them only through the variables and functions here.
+
+TOOLS := poppy gatesyn eqcheck laypnr
+JOBS ?= $(shell nproc)
+
+# SIMULATOR
+# $(call sim_command,TOP,FILE_LIST,PLUSARGS)
+SIM_FLAGS ?= --timescale 1ns/1ps --seed 1
+sim_command = poppy sim $(SIM_FLAGS) --top $(1) -f $(2) $(3)
+
+# ASAP7 LIBRARIES
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib))
+ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# SYNTHESIS LINT
+# $(call elab_command,TOP,FILE_LIST,MACRO_PORTS)
+# The macro port file is trusted and its empty modules stay black boxes.
+elab_command = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) --empty-blackboxes -f $(2)
+
+# SYNTHESIS
+# $(call synth_command,TOP,FILE_LIST,SDC,OUT_DIR)
+# Cell libraries go first, since the first library sets the units, and the macros last.
+synth_command = gatesyn tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) threads=$(JOBS) \
+  reset=rst_n 'dont_use=$(ASAP7_DONT_USE)' 'libs=$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)'
+
+# EQUIVALENCE
+# $(call equiv_command,TOP,FILE_LIST,SYNTH_DIR,WORK_DIR)
+# The checker refuses inputs in its own folder, so they are copied one folder below it. Only
+# exit status 0 is a proof; 2 means no answer and fails like a difference.
+EQUIV_WALL_S ?= 3600
+define equiv_command
+rm -rf $(4) && mkdir -p $(4)/in
+cp $(3)/$(1).v $(4)/in/net.v
+cp -r $(3)/stages $(4)/in/stages
+gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(4)/in/ref.v \
+  --findings $(4)/in/ref.findings -f $(2)
+printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),'$(lib)')))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['in/stages']" \
+  "threads: $(JOBS)" \
+  "budget_wall_s: $(EQUIV_WALL_S)" \
+  "report_json: report.json" \
+  > $(4)/job.yaml
+cd $(4) && eqcheck --config job.yaml
+endef
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# ROUTER
+# $(call pnr_command,DESIGN_CONFIG,NETLIST,WORK_DIR,TARGET)
+# The stock flow runs with the router in place of OpenROAD and takes the netlist of synthesis.
+ROUTER = $(shell command -v laypnr)
+pnr_command = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+  OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(JOBS) $(4)
+
+# TOOL CHECK
+define tools_check_command
+status=0; for tool in $(TOOLS); do \
+  if command -v $$tool >/dev/null; then \
+    echo "$$tool: $$($$tool --version 2>&1 | head -n 1)"; \
+  else \
+    echo "$$tool: not found"; status=1; \
+  fi; \
+done; exit $$status
+endef
