@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Usage: dv/run_test.sh NAME LOG COMMAND
+# Runs COMMAND through bash into LOG and prints "PASS NAME" or "FAIL NAME". The test passes only if
+# COMMAND exits 0 and the last line of LOG that begins with "TEST" is "TEST PASSED". LOG.result
+# holds the verdict. TEST_TIMEOUT (seconds, 1800 if unset) ends a run that hangs.
+set -u
+
+if [ $# -ne 3 ]; then
+  echo "usage: $0 NAME LOG COMMAND" >&2
+  exit 2
+fi
+name=$1
+log=$2
+command=$3
+
+mkdir -p "$(dirname "$log")"
+rm -f "$log.result"
+
+timeout "${TEST_TIMEOUT:-1800}" bash -c "$command" >"$log" 2>&1
+status=$?
+last=$(grep -a -E '^TEST' "$log" | tail -n 1)
+
+if [ "$status" -eq 0 ] && [ "$last" = "TEST PASSED" ]; then
+  verdict=PASS
+else
+  verdict=FAIL
+fi
+printf 'run_test: exit status %d, last TEST line "%s", %s\n' "$status" "$last" "$verdict" >>"$log"
+echo "$verdict" >"$log.result"
+echo "$verdict $name"
