@@ -1,4 +1,4 @@
-// RAM wrapper with one read and one write port; a read of the word written in the same cycle returns the old word.
+// One-read one-write RAM wrapper that returns the old word to a read of the word being written.
 module amp_ram_1r1w #(
     parameter int unsigned Depth = 2,
     parameter int unsigned Width = 1
@@ -12,6 +12,7 @@ module amp_ram_1r1w #(
     input  logic [        Width-1:0] wr_data
 );
 
+  // MACRO CHOICE
   localparam amp_ram_pkg::ram_shape_t RegfileShape = amp_ram_pkg::best_shape(1'b1, Depth, Width);
   localparam int unsigned RegfileTiles = amp_ram_pkg::tile_count(
       RegfileShape.depth, RegfileShape.width, Depth, Width
