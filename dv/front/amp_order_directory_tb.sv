@@ -1,0 +1,577 @@
+// Testbench of the order directory against an associative-array model of its placement rules.
+`timescale 1ns / 1ps
+module amp_order_directory_tb;
+  import amp_pkg::*;
+
+  localparam realtime ClockPeriod = 2.5ns;
+  localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned PairWidth = 2 * DirSetWidth;
+
+  typedef logic [PairWidth-1:0] set_pair_t;  // {set0, set1}
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                     clk;
+  logic                     rst_n;
+  logic                     sweep_done;
+  logic                     req_valid;
+  dir_req_t                 req;
+  logic                     resp_valid;
+  dir_resp_t                resp;
+  logic      [NumLanes-1:0] cam_used;
+
+  amp_order_directory dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_done(sweep_done),
+      .req_valid(req_valid),
+      .req(req),
+      .resp_valid(resp_valid),
+      .resp(resp),
+      .cam_used(cam_used)
+  );
+
+  `include "amp_front_check.svh"
+
+  // ---------------------------------------------------------------------------
+  // MODEL
+  // ---------------------------------------------------------------------------
+  handle_t                   model_handle   [dir_key_t];
+  dir_loc_t                  model_loc      [dir_key_t];
+  bit          [DirWays-1:0] model_ways     [ DirBanks] [DirSetsPerBank];
+  bit                        model_cam_valid[ NumLanes];
+  bit                        model_reserved [ NumLanes];
+  int unsigned               cam_peak;
+
+  function automatic void model_reset();
+    model_handle.delete();
+    model_loc.delete();
+    for (int bank = 0; bank < DirBanks; bank++)
+    for (int set = 0; set < DirSetsPerBank; set++) model_ways[bank][set] = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      model_cam_valid[lane] = 1'b0;
+      model_reserved[lane]  = 1'b0;
+    end
+  endfunction
+
+  function automatic dir_set_t hash0(input dir_key_t key);
+    return dir_hash(key, DirHashPoly0);
+  endfunction
+
+  function automatic dir_set_t hash1(input dir_key_t key);
+    return dir_hash(key, DirHashPoly1);
+  endfunction
+
+  function automatic int unsigned key_lane(input dir_key_t key);
+    return int'(key[DirKeyWidth-1-:3]);
+  endfunction
+
+  function automatic int unsigned count_ways(input bit [DirWays-1:0] ways);
+    return $countones(ways);
+  endfunction
+
+  // expected response of a lookup; for an add it also reserves as the rules say
+  function automatic dir_resp_t model_lookup(input dir_key_t key, input bit for_add);
+    dir_resp_t expected;
+    dir_set_t set0 = hash0(key);
+    dir_set_t set1 = hash1(key);
+    int unsigned count0 = count_ways(model_ways[0][set0]);
+    int unsigned count1 = count_ways(model_ways[1][set1]);
+    int unsigned lane = key_lane(key);
+    expected = '0;
+    if (model_handle.exists(key)) begin
+      expected.hit = 1'b1;
+      expected.handle = model_handle[key];
+      expected.hit_loc = model_loc[key];
+    end
+    if (count0 == DirWays && count1 == DirWays) begin
+      expected.insert_loc = '{cam: 1'b1, bank: 1'b0, way: '0, set: dir_set_t'(lane)};
+      if (!expected.hit) begin
+        if (model_cam_valid[lane] || model_reserved[lane]) begin
+          expected.full = 1'b1;
+        end else if (for_add) begin
+          model_reserved[lane] = 1'b1;
+        end
+      end
+    end else begin
+      int bank = (count1 < count0) ? 1 : 0;
+      bit [DirWays-1:0] ways = model_ways[bank][bank==0?set0 : set1];
+      int way = 0;
+      while (ways[way]) way++;
+      expected.insert_loc = '{
+          cam: 1'b0,
+          bank: 1'(bank),
+          way: DirWayWidth'(way),
+          set: bank == 0 ? set0 : set1
+      };
+    end
+    return expected;
+  endfunction
+
+  function automatic void model_insert(input dir_key_t key, input handle_t handle,
+                                       input dir_loc_t loc);
+    model_handle[key] = handle;
+    model_loc[key] = loc;
+    if (loc.cam) begin
+      model_cam_valid[loc.set] = 1'b1;
+    end else begin
+      model_ways[loc.bank][loc.set][loc.way] = 1'b1;
+    end
+    model_reserved[key_lane(key)] = 1'b0;
+  endfunction
+
+  function automatic void model_delete(input dir_key_t key);
+    dir_loc_t loc = model_loc[key];
+    if (loc.cam) begin
+      model_cam_valid[loc.set] = 1'b0;
+    end else begin
+      model_ways[loc.bank][loc.set][loc.way] = 1'b0;
+    end
+    model_handle.delete(key);
+    model_loc.delete(key);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REQUEST DRIVER AND RESPONSE CHECK
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    dir_resp_t expected;
+    dir_key_t  key;
+    bit        for_add;
+  } pending_t;
+
+  pending_t pending[$];
+  dir_resp_t last_resp;
+  int unsigned lookups_checked;
+
+  // The response queue is checked at fixed latency by this block.
+  longint unsigned lookup_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req_valid && req.op == DIR_LOOKUP) lookup_cycles.push_back(cycle);
+      if (resp_valid) begin
+        pending_t item;
+        longint unsigned issued;
+        if (pending.size() == 0 || lookup_cycles.size() == 0) begin
+          fail("response without a lookup");
+        end else begin
+          item   = pending.pop_front();
+          issued = lookup_cycles.pop_front();
+          if (cycle - issued != DirLookupLatency) begin
+            fail($sformatf("response after %0d cycles", cycle - issued));
+          end
+          check_resp(item, resp);
+          last_resp = resp;
+          lookups_checked++;
+        end
+      end
+    end
+  end
+
+  function automatic void check_resp(input pending_t item, input dir_resp_t got);
+    dir_resp_t expected = item.expected;
+    dir_resp_t masked = got;
+    if (!expected.hit) begin
+      masked.handle  = '0;
+      masked.hit_loc = '0;
+    end
+    // the insert place matters only to an add that missed
+    if (expected.hit || !item.for_add) begin
+      masked.full = expected.full;
+      masked.insert_loc = expected.insert_loc;
+    end
+    if (masked !== expected) begin
+      fail($sformatf("key %h: got %p, expected %p", item.key, got, expected));
+    end
+  endfunction
+
+  task automatic idle_cycle();
+    req_valid <= 1'b0;
+    req <= dir_req_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    @(posedge clk);
+  endtask
+
+  // one request in the next cycle
+  task automatic issue(input dir_op_e op, input dir_key_t key, input bit for_add = 1'b0,
+                       input dir_loc_t loc = '0, input handle_t handle = '0);
+    pending_t item;
+    req_valid <= 1'b1;
+    req.op <= op;
+    req.for_add <= for_add;
+    req.key <= key;
+    req.set0 <= hash0(key);
+    req.set1 <= hash1(key);
+    req.loc <= loc;
+    req.handle <= handle;
+    case (op)
+      DIR_LOOKUP: begin
+        item.key = key;
+        item.for_add = for_add;
+        item.expected = model_lookup(key, for_add);
+        pending.push_back(item);
+      end
+      DIR_INSERT: model_insert(key, handle, loc);
+      DIR_DELETE: model_delete(key);
+      DIR_RELEASE: model_reserved[key_lane(key)] = 1'b0;
+      default: ;
+    endcase
+    @(posedge clk);
+    req_valid <= 1'b0;
+  endtask
+
+  task automatic wait_responses();
+    while (pending.size() != 0) @(posedge clk);
+  endtask
+
+  // an add as the match core does it: lookup, then insert at the chosen place or release
+  task automatic add_key(input dir_key_t key, input handle_t handle, output bit full,
+                         output dir_loc_t loc);
+    issue(DIR_LOOKUP, key, 1'b1);
+    wait_responses();
+    full = last_resp.full;
+    loc  = last_resp.insert_loc;
+    if (last_resp.hit || last_resp.full) begin
+      issue(DIR_RELEASE, key);
+    end else begin
+      issue(DIR_INSERT, key, 1'b0, last_resp.insert_loc, handle);
+    end
+  endtask
+
+  task automatic remove_key(input dir_key_t key);
+    issue(DIR_LOOKUP, key);
+    wait_responses();
+    if (last_resp.hit) issue(DIR_DELETE, key, 1'b0, last_resp.hit_loc);
+  endtask
+
+  function automatic dir_key_t random_key(input int lane = -1);
+    int unsigned chosen = (lane < 0) ? $urandom_range(NumLanes - 1) : lane;
+    return dir_key(3'(chosen), session_t'($urandom()), {$urandom(), $urandom()});
+  endfunction
+
+  function automatic int unsigned cam_count();
+    int unsigned count = 0;
+    for (int lane = 0; lane < NumLanes; lane++) count += model_cam_valid[lane];
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // COLLIDING KEYS
+  // ---------------------------------------------------------------------------
+  // The hashes are linear in the key, so client order IDs that differ by a
+  // vector of the joint null space share both sets.
+  set_pair_t        pivot_vector[PairWidth];
+  logic      [63:0] pivot_mask  [PairWidth];
+  bit               pivot_used  [PairWidth];
+  logic      [63:0] null_masks  [        $];
+
+  function automatic set_pair_t pair_of(input dir_key_t key);
+    return {hash0(key), hash1(key)};
+  endfunction
+
+  function automatic void build_null_space();
+    null_masks.delete();
+    for (int b = 0; b < PairWidth; b++) pivot_used[b] = 1'b0;
+    for (int i = 0; i < CoidWidth; i++) begin
+      set_pair_t vector = pair_of(dir_key_t'(1) << i);
+      logic [63:0] mask = 64'd1 << i;
+      for (int b = PairWidth - 1; b >= 0; b--) begin
+        if (vector[b]) begin
+          if (pivot_used[b]) begin
+            vector = vector ^ pivot_vector[b];
+            mask   = mask ^ pivot_mask[b];
+          end else begin
+            pivot_used[b]   = 1'b1;
+            pivot_vector[b] = vector;
+            pivot_mask[b]   = mask;
+            break;
+          end
+        end
+      end
+      if (vector == '0) null_masks.push_back(mask);
+    end
+  endfunction
+
+  // client order ID bits whose hash pair is target
+  function automatic logic [63:0] solve_pair(input set_pair_t target);
+    logic [63:0] mask = '0;
+    set_pair_t vector = target;
+    for (int b = PairWidth - 1; b >= 0; b--) begin
+      if (vector[b]) begin
+        if (!pivot_used[b]) $fatal(1, "hash pair not reachable through the client order ID");
+        vector = vector ^ pivot_vector[b];
+        mask   = mask ^ pivot_mask[b];
+      end
+    end
+    return mask;
+  endfunction
+
+  // count keys of lane sharing both sets with anchor
+  function automatic void colliding_keys(input dir_key_t anchor, input int lane, input int count,
+                                         ref dir_key_t keys[$]);
+    dir_key_t base = dir_key(3'(lane), session_t'($urandom()), 64'd0);
+    logic [63:0] offset = solve_pair(pair_of(anchor) ^ pair_of(base));
+    keys.delete();
+    for (int i = 0; i < count; i++) begin
+      logic [63:0] coid = offset;
+      for (int j = 0; j < null_masks.size(); j++) if (((i + 1) >> j) & 1) coid ^= null_masks[j];
+      keys.push_back(dir_key(3'(lane), base[CoidWidth+:SessionWidth], coid));
+      if (pair_of(keys[$]) != pair_of(anchor)) $fatal(1, "built key does not collide");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    req_valid <= 1'b0;
+    req <= '0;
+    pending.delete();
+    lookup_cycles.delete();
+    model_reset();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!sweep_done) @(posedge clk);
+  endtask
+
+  task automatic test_random();
+    dir_key_t live_keys[$];
+    handle_t next_handle = 0;
+    for (int step = 0; step < 20000; step++) begin
+      int unsigned pick = $urandom_range(99);
+      if (pick < 45 || live_keys.size() < 10) begin
+        dir_key_t key = random_key();
+        bit full;
+        dir_loc_t loc;
+        add_key(key, next_handle, full, loc);
+        if (!full && !model_handle.exists(key)) fail("add did not land");
+        live_keys.push_back(key);
+        next_handle++;
+      end else if (pick < 75) begin
+        int index = $urandom_range(live_keys.size() - 1);
+        remove_key(live_keys[index]);
+        live_keys.delete(index);
+      end else if (pick < 85) begin
+        bit full;
+        dir_loc_t loc;
+        add_key(live_keys[$urandom_range(live_keys.size()-1)], next_handle, full, loc);
+      end else if (pick < 95) begin
+        issue(DIR_LOOKUP, live_keys[$urandom_range(live_keys.size()-1)]);
+      end else begin
+        issue(DIR_LOOKUP, random_key());
+      end
+      if ($urandom_range(3) == 0) idle_cycle();
+    end
+    wait_responses();
+  endtask
+
+  // both sets full, then the lane's overflow entry, then full
+  task automatic test_collide();
+    dir_key_t anchor = random_key(1);
+    dir_key_t lane1_keys[$];
+    dir_key_t lane2_keys[$];
+    dir_key_t lane3_keys[$];
+    dir_key_t other_keys[$];
+    bit full;
+    dir_loc_t loc;
+    build_null_space();
+    $display("joint null space of the client order ID: %0d vectors", null_masks.size());
+    colliding_keys(anchor, 1, 12, lane1_keys);
+    colliding_keys(anchor, 2, 3, lane2_keys);
+
+    for (int i = 0; i < 2 * DirWays; i++) begin
+      add_key(lane1_keys[i], handle_t'(100 + i), full, loc);
+      if (full || loc.cam) fail($sformatf("key %0d of the set pair did not get a way", i));
+      if (loc.bank != 1'(i % 2) || loc.way != DirWayWidth'(i / 2)) begin
+        fail($sformatf("key %0d placed in bank %0d way %0d", i, loc.bank, loc.way));
+      end
+    end
+    add_key(lane1_keys[8], 108, full, loc);
+    if (full || !loc.cam || loc.set != dir_set_t'(1))
+      fail("ninth key did not take the lane 1 overflow entry");
+    add_key(lane1_keys[9], 109, full, loc);
+    if (!full) fail("tenth key of lane 1 was not refused");
+    add_key(lane2_keys[0], 200, full, loc);
+    if (full || !loc.cam || loc.set != dir_set_t'(2))
+      fail("lane 2 did not get its own overflow entry");
+    add_key(lane2_keys[1], 201, full, loc);
+    if (!full) fail("second overflow key of lane 2 was not refused");
+    if (cam_used !== NumLanes'(6)) fail($sformatf("cam_used %b", cam_used));
+
+    // every colliding key is found where it was put
+    for (int i = 0; i < 9; i++) issue(DIR_LOOKUP, lane1_keys[i]);
+    issue(DIR_LOOKUP, lane2_keys[0]);
+    issue(DIR_LOOKUP, lane1_keys[9]);
+    wait_responses();
+
+    // a freed way is taken again before the overflow entry
+    remove_key(lane1_keys[3]);
+    add_key(lane1_keys[9], 109, full, loc);
+    if (full || loc.cam || loc.bank != 1'b1 || loc.way != 1) fail("freed way not reused");
+    remove_key(lane1_keys[8]);
+    add_key(lane1_keys[10], 110, full, loc);
+    if (full || !loc.cam) fail("freed overflow entry not reused");
+
+    // reservation: two adds of lane 3 into two full set pairs, back to back
+    begin
+      dir_key_t second_anchor = random_key(4);
+      dir_key_t second_keys[$];
+      colliding_keys(anchor, 3, 2, lane3_keys);
+      colliding_keys(second_anchor, 4, 8, second_keys);
+      for (int i = 0; i < 8; i++) add_key(second_keys[i], handle_t'(300 + i), full, loc);
+      colliding_keys(second_anchor, 3, 2, other_keys);
+      issue(DIR_LOOKUP, lane3_keys[0], 1'b1);
+      issue(DIR_LOOKUP, other_keys[0], 1'b1);
+      wait_responses();
+      if (!last_resp.full) fail("second add of lane 3 was given the reserved entry");
+      issue(DIR_INSERT, lane3_keys[0], 1'b0,
+            '{cam: 1'b1, bank: 1'b0, way: '0, set: dir_set_t'(3)}, 400);
+      issue(DIR_LOOKUP, other_keys[0], 1'b1);
+      wait_responses();
+      if (!last_resp.full) fail("lane 3 got a second overflow entry");
+      issue(DIR_LOOKUP, lane3_keys[0]);
+      remove_key(lane3_keys[0]);
+      issue(DIR_LOOKUP, other_keys[1], 1'b1);
+      wait_responses();
+      if (last_resp.full || !last_resp.insert_loc.cam) fail("reserved entry not given");
+      issue(DIR_RELEASE, other_keys[1]);
+      add_key(other_keys[0], 401, full, loc);
+      if (full || !loc.cam) fail("released entry not given");
+    end
+    wait_responses();
+  endtask
+
+  // 32,768 random orders at full size and no full response
+  task automatic test_capacity();
+    dir_key_t keys[$];
+    int unsigned full_count = 0;
+    for (int i = 0; i < NumOrders; i++) begin
+      dir_key_t key = random_key();
+      bit full;
+      dir_loc_t loc;
+      add_key(key, handle_t'(i), full, loc);
+      if (full) full_count++;
+      if (cam_count() > cam_peak) cam_peak = cam_count();
+      keys.push_back(key);
+    end
+    $display("capacity: %0d orders, %0d refused, overflow entries at most %0d", NumOrders,
+             full_count, cam_peak);
+    if (full_count != 0)
+      fail($sformatf("%0d adds refused below %0d orders", full_count, NumOrders));
+    for (int i = 0; i < keys.size(); i += 7) issue(DIR_LOOKUP, keys[i]);
+    wait_responses();
+  endtask
+
+  // a delete by location in a full set leaves the other ways alone
+  task automatic test_delete_way();
+    build_null_space();
+    for (int round = 0; round < 8; round++) begin
+      dir_key_t keys[$];
+      bit full;
+      dir_loc_t locs[$];
+      colliding_keys(random_key(round % NumLanes), round % NumLanes, 8, keys);
+      for (int i = 0; i < 8; i++) begin
+        dir_loc_t loc;
+        add_key(keys[i], handle_t'(16 * round + i), full, loc);
+        if (full || loc.cam) fail("set pair did not fill");
+        locs.push_back(loc);
+      end
+      issue(DIR_DELETE, keys[round], 1'b0, locs[round]);
+      for (int i = 0; i < 8; i++) issue(DIR_LOOKUP, keys[i]);
+      wait_responses();
+      for (int i = 0; i < 8; i++) if (i != round) remove_key(keys[i]);
+    end
+  endtask
+
+  // writes seen by a lookup in the very next cycle
+  task automatic test_forward();
+    for (int i = 0; i < 2000; i++) begin
+      dir_key_t key = random_key();
+      dir_key_t neighbour;
+      bit full;
+      dir_loc_t loc;
+      issue(DIR_LOOKUP, key, 1'b1);
+      wait_responses();
+      loc = last_resp.insert_loc;
+      issue(DIR_INSERT, key, 1'b0, loc, handle_t'(i));
+      issue(DIR_LOOKUP, key);
+      issue(DIR_LOOKUP, key, 1'b1);
+      wait_responses();
+      if (!last_resp.hit) fail("insert not seen by the next lookup");
+      if ($urandom_range(1)) begin
+        issue(DIR_DELETE, key, 1'b0, loc);
+        issue(DIR_LOOKUP, key, 1'b1);
+        wait_responses();
+        if (last_resp.hit) fail("delete not seen by the next lookup");
+        issue(DIR_RELEASE, key);
+      end
+    end
+    // lookups every cycle over a mixed population
+    begin
+      dir_key_t keys[$];
+      for (int i = 0; i < 200; i++) keys.push_back(random_key());
+      for (int i = 0; i < 3000; i++) begin
+        dir_key_t key = keys[$urandom_range(keys.size()-1)];
+        if (model_handle.exists(key) && $urandom_range(3) == 0) begin
+          issue(DIR_DELETE, key, 1'b0, model_loc[key]);
+        end else if (!model_handle.exists(key) && $urandom_range(1) == 0) begin
+          bit full;
+          dir_loc_t loc;
+          add_key(key, handle_t'(i), full, loc);
+        end else begin
+          issue(DIR_LOOKUP, key);
+        end
+      end
+      wait_responses();
+    end
+  endtask
+
+  // reset with traffic in flight, then a lookup in the first cycle after the sweep
+  task automatic test_reset();
+    fork
+      test_random();
+      begin
+        repeat (5000 + $urandom_range(5000)) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    #(ClockPeriod / 4);
+    rst_n = 1'b0;
+    #(ClockPeriod);
+    if (sweep_done !== 1'b0 || resp_valid !== 1'b0) fail("outputs not cleared by reset");
+    reset_all();
+    issue(DIR_LOOKUP, random_key(), 1'b1);
+    wait_responses();
+    if (cam_used !== '0) fail("overflow entries survived reset");
+    test_random();
+  endtask
+
+  string test_name;
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    lookups_checked = 0;
+    cam_peak = 0;
+    reset_all();
+    case (test_name)
+      "random": test_random();
+      "collide": test_collide();
+      "capacity": test_capacity();
+      "delete": test_delete_way();
+      "forward": test_forward();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    repeat (5) @(posedge clk);
+    if (pending.size() != 0) fail($sformatf("%0d lookups never answered", pending.size()));
+    $display("%0d lookups checked", lookups_checked);
+    finish_test();
+  end
+
+endmodule
