@@ -833,6 +833,7 @@ package amp_ref_model_pkg;
     function void push_report(rpt_rec_t rec);
       rpt_seq++;
       rec.stream_seq = rpt_seq;
+      if (rec.reason != 0) count_reason(rec.reason);
       exp_rpt.push_back(rec);
       if (verbose) $display("model: report %s", rpt_string(rec));
     endfunction
@@ -863,7 +864,6 @@ package amp_ref_model_pkg;
       rpt_rec_t rec = event_report(ev, RPT_REJECT, reason);
       rec.price = ev.msg.price;
       rec.qty = ev.msg.qty;
-      count_reason(reason);
       push_report(rec);
     endfunction
 
