@@ -1,0 +1,687 @@
+// Fill loop of a crossing order: walks the opposite side from the best level with a level lookahead.
+module amp_core_fill
+  import amp_pkg::*;
+  import amp_core_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // stage 0 of a crossing order, six cycles ahead of go
+    input  logic         prime_valid,
+    input  book_ev_t     prime_event,
+    input  logic         go,
+    input  fill_start_t  start,
+    output logic         done,
+    output fill_result_t result,
+    output logic         active,
+
+    // price ladder
+    output logic               level_rd_en,
+    output level_addr_t        level_rd_addr,
+    input  level_ptr_t         ptr_rdata,
+    input  agg_qty_t           agg_rdata,
+    output logic               level_wr_en,
+    output level_addr_t        level_wr_addr,
+    output level_ptr_t         ptr_wdata,
+    output agg_qty_t           agg_wdata,
+    output logic               search_valid,
+    output level_search_req_t  search_req,
+    input  logic               search_resp_valid,
+    input  level_search_resp_t search_resp,
+
+    // order store
+    output logic        order_rd_en,
+    output handle_t     order_rd_addr,
+    input  order_rec_t  rec_rdata,
+    input  order_qty_t  qty_rdata,
+    output logic        qty_wr_en,
+    output handle_t     qty_wr_addr,
+    output order_qty_t  qty_wdata,
+    output logic        lnext_rd_en,
+    output handle_t     lnext_rd_addr,
+    input  handle_ptr_t lnext_rdata,
+    output logic        lprev_wr_en,
+    output handle_t     lprev_wr_addr,
+    output handle_ptr_t lprev_wdata,
+
+    // removal of filled resting orders
+    output logic         dir_req_valid,
+    output dir_req_t     dir_req,
+    output logic         sess_push,
+    output session_req_t sess_push_req,
+    output logic         free_push,
+    output handle_t      free_push_handle,
+    output logic         occ_push,
+    output occ_req_t     occ_push_req,
+
+    input logic [5:0] out_room,
+    input logic [3:0] sess_room,
+    input logic [3:0] free_room,
+    input logic [3:0] occ_room,
+
+    output logic      item_valid,
+    output book_out_t item,
+    output logic      count_fill
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned GoDelay = 6;  // stage 0 to stage 6
+
+  typedef struct packed {
+    level_t     level;
+    price_t     price;
+    level_ptr_t ptr;
+    agg_qty_t   agg;
+    order_rec_t rec;
+    order_qty_t qty;
+  } level_ctx_t;
+
+  typedef enum logic [2:0] {
+    WALK_IDLE,
+    WALK_PRIMED,  // reads under way, waiting for go
+    WALK_RUN,
+    WALK_FINISH,
+    WALK_REPRIME  // FOK dry pass succeeded, start again for real
+  } walk_state_e;
+
+  // ---------------------------------------------------------------------------
+  // RHYTHM
+  // ---------------------------------------------------------------------------
+  // A fill takes phases 0 to 3. The walker reads the order port in phase 1,
+  // the lookahead in phase 0 (regular levels) or 3 (the first level), so the
+  // two never meet. Priming happens in stage 0 of the crossing order, which
+  // is phase 1, so the first fill starts in stage 7.
+  walk_state_e       state_q;
+  logic        [1:0] phase_q;
+  logic        [1:0] phase;
+  logic              first_prime;
+  logic              reprime_now;
+  logic              prime;  // first level read this cycle
+  logic        [2:0] go_count_q;
+  fill_start_t       start_q;
+  logic              dry_q;
+  logic              flush;
+  logic              decide;  // phase 3 of a running loop
+  logic              finish_go;
+
+  assign first_prime = prime_valid && state_q == WALK_IDLE;
+  assign reprime_now = state_q == WALK_REPRIME && phase_q == 2'd1;
+  assign prime       = first_prime || reprime_now;
+  assign phase       = first_prime ? 2'd1 : phase_q;
+  assign active      = state_q != WALK_IDLE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 2'd0;
+    end else begin
+      phase_q <= phase + 2'd1;
+    end
+  end
+
+  // Fields of the aggressor known at stage 0 are held from the prime, the
+  // rest from go.
+  always_ff @(posedge clk) begin
+    if (first_prime) begin
+      start_q             <= '0;
+      start_q.side        <= prime_event.vev.ev.msg.side[0];
+      start_q.instrument  <= prime_event.vev.instrument;
+      start_q.start_level <= prime_event.start_level;
+      start_q.limit_level <= prime_event.limit_level;
+      start_q.band_low    <= prime_event.vev.cfg.band_low;
+      start_q.tick        <= prime_event.vev.cfg.tick;
+    end else if (go) begin
+      start_q <= start;
+    end
+  end
+
+  logic   side_book;  // side being taken
+  level_t start_level;
+  instr_t instrument;
+  level_t limit_level;
+  price_t fill_tick;
+  price_t fill_band_low;
+
+  assign side_book     = first_prime ? !prime_event.vev.ev.msg.side[0] : !start_q.side;
+  assign start_level   = first_prime ? prime_event.start_level : start_q.start_level;
+  assign instrument    = first_prime ? prime_event.vev.instrument : start_q.instrument;
+  assign limit_level   = start_q.limit_level;
+  assign fill_tick     = start_q.tick;
+  assign fill_band_low = start_q.band_low;
+
+  // ---------------------------------------------------------------------------
+  // SEARCH CHAIN
+  // ---------------------------------------------------------------------------
+  // One search is in flight at a time, each from the level the last one
+  // found. A found level waits in a short queue for the fetch chain.
+  logic   [2:0] search_wait_q;  // responses due in 1, 2 and 3 cycles
+  logic         search_end_q;
+  logic         search_held_q;  // a found level still to be searched from
+  level_t       search_from_q;
+  level_t       found_level_q                                             [QueueDepth];
+  logic   [1:0] found_count_q;
+  logic   [1:0] found_after;
+  logic         found_push;
+  logic         found_pop;
+  logic         resp_crosses;
+  logic         lookahead_on;
+
+  // a buy takes asks up to its limit, a sell takes bids down to its limit
+  assign resp_crosses = side_book ? (search_resp.level <= limit_level)
+                                  : (search_resp.level >= limit_level);
+  assign found_push = search_wait_q[0] && search_resp_valid && search_resp.found && resp_crosses;
+  assign found_after = found_count_q + 2'(found_push) - 2'(found_pop);
+  assign lookahead_on = state_q == WALK_PRIMED || state_q == WALK_RUN;
+
+  always_comb begin
+    search_valid          = 1'b0;
+    search_req            = '0;
+    search_req.instrument = instrument;
+    search_req.side       = side_book;
+    search_req.from_level = start_level;
+    if (prime) begin
+      search_valid = 1'b1;
+    end else if (lookahead_on && found_push && found_after < 2'(QueueDepth)) begin
+      search_valid          = 1'b1;
+      search_req.from_level = search_resp.level;
+    end else if (lookahead_on && search_held_q && found_after < 2'(QueueDepth)) begin
+      search_valid          = 1'b1;
+      search_req.from_level = search_from_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_wait_q <= '0;
+      search_end_q  <= 1'b0;
+      search_held_q <= 1'b0;
+    end else if (flush) begin
+      search_wait_q <= '0;
+      search_end_q  <= 1'b0;
+      search_held_q <= 1'b0;
+    end else begin
+      search_wait_q <= {search_valid, search_wait_q[2:1]};
+      if (search_wait_q[0] && !found_push) begin
+        search_end_q <= 1'b1;
+      end
+      if (search_valid) begin
+        search_held_q <= 1'b0;
+      end else if (found_push) begin
+        search_held_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (found_push) begin
+      search_from_q <= search_resp.level;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_count_q <= '0;
+    end else if (flush) begin
+      found_count_q <= '0;
+    end else begin
+      found_count_q <= found_after;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (found_pop) begin
+      found_level_q[0] <= found_level_q[1];
+    end
+    if (found_push) begin
+      found_level_q[1'(found_count_q-2'(found_pop))] <= search_resp.level;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FETCH CHAIN
+  // ---------------------------------------------------------------------------
+  // Pointer and aggregate read, two cycles later the read of the head order,
+  // one cycle later the level context is complete.
+  logic [2:0] fetch_valid_q;  // pointer read 1 and 2 cycles ago, head read 1 cycle ago
+  level_t fetch_level_q[3];
+  price_t fetch_offset_q;
+  price_t fetch_price_q;
+  level_ptr_t fetch_ptr_q;
+  agg_qty_t fetch_agg_q;
+  logic fetch_issue;
+  logic [1:0] queue_count_q;
+  level_ctx_t queue_q[QueueDepth];
+  logic queue_push;
+  logic queue_pop;
+  level_ctx_t queue_in;
+  logic [2:0] queue_committed;
+
+  assign queue_committed = 3'(queue_count_q) + 3'(fetch_valid_q[0]) + 3'(fetch_valid_q[1]) +
+                           3'(fetch_valid_q[2]);
+  assign fetch_issue = lookahead_on && !prime && phase == 2'd2 && found_count_q != '0 &&
+                       queue_committed < 3'(QueueDepth);
+  assign found_pop = fetch_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= '0;
+    end else if (flush) begin
+      fetch_valid_q <= '0;
+    end else begin
+      fetch_valid_q <= {fetch_valid_q[1], fetch_valid_q[0], prime || fetch_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fetch_level_q[0] <= prime ? start_level : found_level_q[0];
+    fetch_level_q[1] <= fetch_level_q[0];
+    fetch_level_q[2] <= fetch_level_q[1];
+    fetch_offset_q   <= price_t'(fetch_level_q[0]) * fill_tick;
+    fetch_price_q    <= fill_band_low + fetch_offset_q;
+    if (fetch_valid_q[1]) begin
+      fetch_ptr_q <= ptr_rdata;
+      fetch_agg_q <= agg_rdata;
+    end
+  end
+
+  always_comb begin
+    queue_in       = '0;
+    queue_in.level = fetch_level_q[2];
+    queue_in.price = fetch_price_q;
+    queue_in.ptr   = fetch_ptr_q;
+    queue_in.agg   = fetch_agg_q;
+    queue_in.rec   = rec_rdata;
+    queue_in.qty   = qty_rdata;
+  end
+
+  assign queue_push = fetch_valid_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q <= '0;
+    end else if (flush) begin
+      queue_count_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      queue_q[0] <= queue_q[1];
+    end
+    if (queue_push) begin
+      queue_q[1'(queue_count_q-2'(queue_pop))] <= queue_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALKER
+  // ---------------------------------------------------------------------------
+  logic loaded_q;  // current order held
+  logic step_q;  // a fill is under way in phases 1 to 3
+  level_t level_q;
+  price_t price_q;
+  handle_t tail_q;
+  count_t count_left_q;  // orders left at the level, the current one included
+  agg_qty_t agg_left_q;
+  handle_t current_q;
+  order_rec_t current_rec_q;
+  order_qty_t current_qty_q;
+  handle_t next_q;
+  order_rec_t next_rec_q;
+  order_qty_t next_qty_q;
+  qty_t leaves_q;  // aggressor
+  qty_t filled_q;
+  qty_t fill_qty_q;
+  logic rest_full_q;
+  logic [MatchIdWidth-1:0] match_id_q;
+  logic [MatchIdWidth-1:0] fill_match_q;
+  logic level_md_q;  // an emptied level still owes its update
+  price_t level_md_price_q;
+  logic survivor_q;  // the loop ended inside a level
+
+  qty_t resting_leaves;
+  qty_t fill_qty;
+  logic room_ok;
+  logic step_start;
+  logic level_empty;
+  logic last_level;  // nothing more to take
+  logic load_level;
+  logic finish_now;
+  logic prefetch;
+
+  assign resting_leaves = current_qty_q.qty - current_qty_q.filled;
+  assign fill_qty = resting_leaves < leaves_q ? resting_leaves : leaves_q;
+  assign room_ok        = dry_q || (out_room >= 6'(ItemsPerFill + 1) && sess_room != '0 &&
+                                    free_room != '0 && occ_room != '0);
+  assign step_start = state_q == WALK_RUN && phase == 2'd0 && loaded_q && room_ok;
+  assign level_empty = rest_full_q && count_left_q == count_t'(1);
+  assign last_level     = search_end_q && search_wait_q == '0 && found_count_q == '0 &&
+                          fetch_valid_q == '0 && queue_count_q == '0;
+  assign decide = phase == 2'd3 && (state_q == WALK_RUN || (state_q == WALK_PRIMED && go));
+  assign prefetch = count_left_q > count_t'(1);
+
+  always_comb begin
+    load_level = 1'b0;
+    finish_now = 1'b0;
+    if (decide) begin
+      if (step_q && leaves_q == '0) begin
+        finish_now = 1'b1;
+      end else if (!loaded_q || go || (step_q && level_empty)) begin
+        if (queue_count_q != '0) begin
+          load_level = 1'b1;
+        end else if (last_level) begin
+          finish_now = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign queue_pop = load_level;
+  assign finish_go = state_q == WALK_FINISH && phase == 2'd1 &&
+                     (dry_q || out_room >= 6'(ItemsPerEvent));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= WALK_IDLE;
+      loaded_q   <= 1'b0;
+      step_q     <= 1'b0;
+      level_md_q <= 1'b0;
+      survivor_q <= 1'b0;
+      go_count_q <= '0;
+      match_id_q <= '0;
+      dry_q      <= 1'b0;
+    end else begin
+      unique case (state_q)
+        WALK_IDLE: begin
+          if (first_prime) begin
+            state_q    <= WALK_PRIMED;
+            go_count_q <= 3'd1;
+          end
+        end
+        WALK_PRIMED: begin
+          go_count_q <= go_count_q + 3'd1;
+          if (go) begin
+            state_q    <= WALK_RUN;
+            dry_q      <= start.dry;
+            level_md_q <= 1'b0;
+            survivor_q <= 1'b0;
+          end else if (go_count_q == 3'(GoDelay)) begin
+            state_q <= WALK_IDLE;
+          end
+        end
+        WALK_RUN: begin
+          if (step_start) begin
+            step_q     <= 1'b1;
+            level_md_q <= 1'b0;
+            if (!dry_q) begin
+              match_id_q <= match_id_q + 1'b1;
+            end
+          end else if (phase == 2'd3) begin
+            step_q <= 1'b0;
+          end
+          if (decide && step_q && level_empty) begin
+            level_md_q       <= 1'b1;
+            level_md_price_q <= price_q;
+          end
+          if (finish_now) begin
+            state_q    <= WALK_FINISH;
+            survivor_q <= step_q && !level_empty;
+          end
+        end
+        WALK_FINISH: begin
+          if (finish_go) begin
+            state_q <= dry_q && leaves_q == '0 ? WALK_REPRIME : WALK_IDLE;
+          end
+        end
+        WALK_REPRIME: begin
+          if (reprime_now) begin
+            state_q    <= WALK_RUN;
+            dry_q      <= 1'b0;
+            level_md_q <= 1'b0;
+            survivor_q <= 1'b0;
+          end
+        end
+        default: state_q <= WALK_IDLE;
+      endcase
+
+      if (flush || go || reprime_now || (decide && step_q && level_empty)) begin
+        loaded_q <= 1'b0;
+      end
+      if (load_level) begin
+        loaded_q <= 1'b1;
+      end
+    end
+  end
+
+  assign flush = (state_q == WALK_PRIMED && !go && go_count_q == 3'(GoDelay)) || finish_go;
+
+  // aggressor quantities
+  always_ff @(posedge clk) begin
+    if (go) begin
+      leaves_q <= start.leaves;
+      filled_q <= start.filled;
+    end else if (reprime_now) begin
+      leaves_q <= start_q.leaves;
+      filled_q <= start_q.filled;
+    end else if (step_q && phase == 2'd1) begin
+      leaves_q <= leaves_q - fill_qty_q;
+      filled_q <= filled_q + fill_qty_q;
+    end
+  end
+
+  // fill of phase 0
+  always_ff @(posedge clk) begin
+    if (step_start) begin
+      fill_qty_q   <= fill_qty;
+      rest_full_q  <= resting_leaves <= leaves_q;
+      fill_match_q <= match_id_q + 1'b1;
+    end
+  end
+
+  // current level and order
+  always_ff @(posedge clk) begin
+    if (load_level) begin
+      level_q       <= queue_q[0].level;
+      price_q       <= queue_q[0].price;
+      tail_q        <= queue_q[0].ptr.tail;
+      count_left_q  <= queue_q[0].ptr.count;
+      agg_left_q    <= queue_q[0].agg;
+      current_q     <= queue_q[0].ptr.head;
+      current_rec_q <= queue_q[0].rec;
+      current_qty_q <= queue_q[0].qty;
+    end else if (decide && step_q) begin
+      agg_left_q <= agg_left_q - AggQtyWidth'(fill_qty_q);
+      if (rest_full_q) begin
+        count_left_q  <= count_left_q - 1'b1;
+        current_q     <= next_q;
+        current_rec_q <= next_rec_q;
+        current_qty_q <= next_qty_q;
+      end else begin
+        current_qty_q.filled <= current_qty_q.filled + fill_qty_q;
+      end
+    end
+  end
+
+  // next order of the level, read in phases 0 to 2
+  always_ff @(posedge clk) begin
+    if (step_q && phase == 2'd1) begin
+      next_q <= lnext_rdata.handle;
+    end
+    if (step_q && phase == 2'd2) begin
+      next_rec_q <= rec_rdata;
+      next_qty_q <= qty_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PORTS
+  // ---------------------------------------------------------------------------
+  // The loop ended inside a level. The current order is its head now, so its
+  // previous link is cleared even when it was the head already.
+  logic finish_write;
+
+  assign finish_write = finish_go && survivor_q && !dry_q;
+
+  always_comb begin
+    level_rd_en   = prime || fetch_issue;
+    level_rd_addr = level_address(instrument, side_book, prime ? start_level : found_level_q[0]);
+
+    order_rd_en   = 1'b0;
+    order_rd_addr = '0;
+    if (fetch_valid_q[1]) begin
+      order_rd_en   = 1'b1;
+      order_rd_addr = ptr_rdata.head;
+    end else if (step_q && phase == 2'd1 && prefetch) begin
+      order_rd_en   = 1'b1;
+      order_rd_addr = lnext_rdata.handle;
+    end
+
+    lnext_rd_en   = step_start && prefetch;
+    lnext_rd_addr = current_q;
+
+    level_wr_en   = finish_write;
+    level_wr_addr = level_address(start_q.instrument, !start_q.side, level_q);
+    ptr_wdata     = '{head: current_q, tail: tail_q, count: count_left_q};
+    agg_wdata     = agg_left_q;
+
+    qty_wr_en     = finish_write && !rest_full_q;
+    qty_wr_addr   = current_q;
+    qty_wdata     = current_qty_q;
+
+    lprev_wr_en   = finish_write;
+    lprev_wr_addr = current_q;
+    lprev_wdata   = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // REMOVAL OF FILLED RESTING ORDERS
+  // ---------------------------------------------------------------------------
+  logic removal;
+
+  assign removal = step_q && phase == 2'd2 && rest_full_q && !dry_q;
+
+  always_comb begin
+    dir_req_valid = removal;
+    dir_req = '0;
+    dir_req.op = DIR_DELETE;
+    dir_req.key = dir_key(3'(current_rec_q.lane), current_rec_q.session, current_rec_q.coid);
+    dir_req.loc = current_rec_q.dir_loc;
+
+    sess_push = removal;
+    sess_push_req = '0;
+    sess_push_req.op = SESS_UNLINK;
+    sess_push_req.session = global_session(current_rec_q.lane, current_rec_q.session);
+    sess_push_req.handle = current_q;
+    sess_push_req.instrument = current_rec_q.instrument;
+    sess_push_req.side = current_rec_q.side;
+
+    free_push = removal;
+    free_push_handle = current_q;
+
+    occ_push = decide && step_q && level_empty && !dry_q;
+    occ_push_req = '0;
+    occ_push_req.op = OCC_CLEAR;
+    occ_push_req.instrument = start_q.instrument;
+    occ_push_req.side = !start_q.side;
+    occ_push_req.level = level_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ITEMS
+  // ---------------------------------------------------------------------------
+  // Phase 0 carries the update of a level emptied by the previous fill,
+  // phases 1 to 3 the two fills and the trade. The finish carries the last
+  // level update, which ends the event unless the stages add more.
+  report_t fill_report;
+  logic    final_last;
+
+  assign final_last = start_q.ends_event && leaves_q == '0;
+
+  always_comb begin
+    fill_report            = '0;
+    fill_report.rtype      = RPT_FILL;
+    fill_report.instrument = instrument_field(start_q.instrument);
+    fill_report.event_seq  = start_q.seq;
+    fill_report.ts         = start_q.ts;
+    fill_report.price      = price_q;
+    fill_report.qty        = fill_qty_q;
+    fill_report.match_id   = fill_match_q;
+    if (phase == 2'd1) begin
+      fill_report.side       = {1'b0, start_q.side};
+      fill_report.order_type = start_q.order_type;
+      fill_report.lane       = start_q.lane;
+      fill_report.session    = start_q.session;
+      fill_report.coid       = start_q.coid;
+      fill_report.leaves     = leaves_q - fill_qty_q;
+      fill_report.filled     = filled_q + fill_qty_q;
+    end else begin
+      fill_report.side       = {1'b0, !start_q.side};
+      fill_report.order_type = current_rec_q.order_type;
+      fill_report.lane       = current_rec_q.lane;
+      fill_report.session    = current_rec_q.session;
+      fill_report.coid       = current_rec_q.coid;
+      fill_report.leaves     = current_qty_q.qty - current_qty_q.filled - fill_qty_q;
+      fill_report.filled     = current_qty_q.filled + fill_qty_q;
+    end
+  end
+
+  always_comb begin
+    item_valid = 1'b0;
+    item       = '0;
+    if (!dry_q && state_q == WALK_RUN && step_start && level_md_q) begin
+      item_valid = 1'b1;
+      item = md_item(
+          level_md(!start_q.side, start_q.instrument, start_q.seq, level_md_price_q, '0, '0), 1'b0);
+    end else if (!dry_q && step_q && phase != 2'd0) begin
+      item_valid = 1'b1;
+      if (phase == 2'd3) begin
+        item = md_item(
+          trade_md(
+            start_q.side, start_q.instrument, start_q.seq, price_q, fill_qty_q, fill_match_q
+          ),
+          1'b0
+        );
+      end else begin
+        item = report_item(fill_report, 1'b0);
+      end
+    end else if (!dry_q && finish_go) begin
+      item_valid = survivor_q || level_md_q;
+      if (survivor_q) begin
+        item = md_item(
+          level_md(
+            !start_q.side, start_q.instrument, start_q.seq, price_q, agg_left_q, count_left_q
+          ),
+          final_last
+        );
+      end else begin
+        item = md_item(
+          level_md(
+            !start_q.side, start_q.instrument, start_q.seq, level_md_price_q, '0, '0
+          ),
+          final_last
+        );
+      end
+    end
+  end
+
+  assign count_fill = !dry_q && state_q == WALK_RUN && step_q && phase == 2'd3;
+
+  logic unused_fields;
+
+  assign unused_fields = ^{prime_event, lnext_rdata.valid, start_q.dry, current_rec_q};
+
+  // ---------------------------------------------------------------------------
+  // RESULT
+  // ---------------------------------------------------------------------------
+  assign done = finish_go && !(dry_q && leaves_q == '0);
+
+  // a killed FOK order reports its quantity as it came
+  always_comb begin
+    result        = '0;
+    result.killed = dry_q;
+    result.leaves = dry_q ? start_q.leaves : leaves_q;
+    result.filled = dry_q ? start_q.filled : filled_q;
+  end
+
+endmodule

@@ -1,0 +1,380 @@
+// Book stages 0 to 5: directory lookup, order and level reads, checks and the decision.
+module amp_core_stage_lookup
+  import amp_pkg::*;
+  import amp_core_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic advance,
+
+    input logic     issue_valid,
+    input book_ev_t issue_event,
+
+    // directory
+    output logic      dir_req_valid,
+    output dir_req_t  dir_req,
+    input  logic      dir_resp_valid,
+    input  dir_resp_t dir_resp,
+
+    // order store
+    output logic        open_rd_en,
+    output gsession_t   open_rd_session,
+    input  logic        open_rd_data,
+    output logic        order_rd_en,      // record, quantity and both level links
+    output handle_t     order_rd_addr,
+    input  order_rec_t  rec_rdata,
+    input  order_qty_t  qty_rdata,
+    input  handle_ptr_t lnext_rdata,
+    input  handle_ptr_t lprev_rdata,
+    input  logic        alloc_valid,
+
+    // price ladder, one read of pointer, aggregate and bitmap together
+    output logic        level_rd_en,
+    output level_addr_t level_rd_addr,
+    input  level_ptr_t  ptr_rdata,
+    input  logic        ptr_rd_occupied,
+    input  agg_qty_t    agg_rdata,
+    input  level_mrt_t  mrt_rdata,
+
+    // minimum resting time
+    output ts_t                            mrt_stamp_ts,
+    input  bucket_stamp_t                  mrt_stamp,
+    output ts_t                            mrt_age_ts,
+    output ts_t                            mrt_age_entry_ts,
+    input  ts_t                            mrt_age,
+    output ts_t                            mrt_check_age,
+    output dwell_t                         mrt_check_dwell,
+    output mrt_mode_e                      mrt_check_mode,
+    input  logic                           mrt_check_eligible,
+    output level_mrt_t                     mrt_new_stored,
+    output logic                           mrt_new_occupied,
+    output bucket_stamp_t                  mrt_new_stamp,
+    output logic          [           4:0] mrt_new_clear_from,
+    output logic          [EpochWidth-1:0] mrt_new_epoch,
+    input  level_mrt_t                     mrt_new_aligned,
+
+    // fill loop priming in stage 0
+    output logic     prime_valid,
+    output book_ev_t prime_event,
+
+    // scoreboard view
+    output logic     [LookupStages-1:0] stage_valid,
+    output logic     [LookupStages-1:0] stage_book,
+    output instr_t                      stage_instrument[LookupStages],
+    output logic     [LookupStages-1:0] stage_directory,
+    output dir_set_t                    stage_set0      [LookupStages],
+    output dir_set_t                    stage_set1      [LookupStages],
+    output lane_t                       stage_lane      [LookupStages],
+    output logic     [LookupStages-1:0] stage_cam,
+
+    output logic     decided_valid,
+    output book_ev_t decided_event
+);
+
+  // ---------------------------------------------------------------------------
+  // STAGE REGISTERS
+  // ---------------------------------------------------------------------------
+  logic     valid_q[LookupStages];
+  book_ev_t event_q[LookupStages];
+  book_ev_t event_d[LookupStages];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LookupStages; k++) begin
+        valid_q[k] <= 1'b0;
+      end
+    end else if (advance) begin
+      valid_q[0] <= issue_valid;
+      for (int k = 1; k < LookupStages; k++) begin
+        valid_q[k] <= valid_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      event_q[0] <= issue_event;
+      for (int k = 1; k < LookupStages; k++) begin
+        event_q[k] <= event_d[k-1];
+      end
+    end
+  end
+
+  // per-stage kinds
+  logic [LookupStages-1:0] is_message;
+  logic [LookupStages-1:0] uses_directory;
+  logic                    new_level_1;  // new or replace, reads the level of its price
+  logic                    new_level_3;
+  logic                    order_read_3;  // cancel or replace, reads its order
+
+  always_comb begin
+    for (int k = 0; k < LookupStages; k++) begin
+      is_message[k] = event_q[k].vev.ev.kind == EV_MESSAGE;
+      uses_directory[k] = valid_q[k] && is_message[k] && event_q[k].vev.reject == RSN_NONE &&
+                          (event_q[k].op == OP_NEW || event_q[k].op == OP_CANCEL ||
+                           event_q[k].op == OP_REPLACE);
+    end
+  end
+
+  assign new_level_1  = uses_directory[1] && event_q[1].op != OP_CANCEL;
+  assign new_level_3  = uses_directory[3] && event_q[3].op != OP_CANCEL;
+  assign order_read_3 = uses_directory[3] && event_q[3].op != OP_NEW;
+
+  // ---------------------------------------------------------------------------
+  // STAGE 0: DIRECTORY LOOKUP AND SESSION FLAG
+  // ---------------------------------------------------------------------------
+  logic [2:0] key_lane;
+
+  always_comb begin
+    key_lane = '0;
+    key_lane[LaneWidth-1:0] = event_q[0].vev.ev.lane;
+  end
+
+  always_comb begin
+    dir_req_valid   = uses_directory[0];
+    dir_req         = '0;
+    dir_req.op      = DIR_LOOKUP;
+    dir_req.for_add = event_q[0].op == OP_NEW;
+    dir_req.key     = dir_key(key_lane, event_q[0].vev.ev.msg.session, event_q[0].vev.ev.msg.coid);
+    dir_req.set0    = event_q[0].vev.set0;
+    dir_req.set1    = event_q[0].vev.set1;
+  end
+
+  // a crossing order starts the fill loop's reads of the best opposite level
+  assign prime_valid     = valid_q[0] && event_q[0].crossing;
+  assign prime_event     = event_q[0];
+
+  assign open_rd_en      = valid_q[0] && is_message[0];
+  assign open_rd_session = global_session(event_q[0].vev.ev.lane, event_q[0].vev.ev.msg.session);
+  assign mrt_stamp_ts    = event_q[0].vev.ev.ts;
+
+  always_comb begin
+    event_d[0]       = event_q[0];
+    event_d[0].stamp = mrt_stamp;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 1: LEVEL OF THE MESSAGE PRICE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    event_d[1]        = event_q[1];
+    event_d[1].closed = is_message[1] && !open_rd_data;
+  end
+
+  assign event_d[2]         = event_q[2];
+
+  // ---------------------------------------------------------------------------
+  // STAGE 3: DIRECTORY RESPONSE AND ORDER READS
+  // ---------------------------------------------------------------------------
+  assign order_rd_en        = order_read_3 && dir_resp_valid && dir_resp.hit;
+  assign order_rd_addr      = dir_resp.handle;
+
+  assign mrt_new_stored     = mrt_rdata;
+  assign mrt_new_occupied   = ptr_rd_occupied;
+  assign mrt_new_stamp      = event_q[3].stamp;
+  assign mrt_new_clear_from = event_q[3].vev.cfg.mrt_clear_from;
+  assign mrt_new_epoch      = event_q[3].vev.cfg.mrt_epoch;
+
+  always_comb begin
+    event_d[3] = event_q[3];
+    if (uses_directory[3]) begin
+      event_d[3].dir = dir_resp;
+    end
+    if (new_level_3) begin
+      event_d[3].new_occupied = ptr_rd_occupied;
+      event_d[3].new_ptr      = ptr_rd_occupied ? ptr_rdata : '0;
+      event_d[3].new_agg      = ptr_rd_occupied ? agg_rdata : '0;
+      event_d[3].new_mrt      = mrt_new_aligned;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGES 1 AND 4: LEVEL READS
+  // ---------------------------------------------------------------------------
+  // The new level is read in stage 1 and the order's own level in stage 4,
+  // two cycles apart on the phase grid, so the ladder port sees one each.
+  logic order_found_4;
+
+  assign order_found_4 = uses_directory[4] && event_q[4].op != OP_NEW && event_q[4].dir.hit;
+
+  always_comb begin
+    level_rd_en   = 1'b0;
+    level_rd_addr = '0;
+    if (new_level_1) begin
+      level_rd_en = 1'b1;
+      level_rd_addr = level_address(event_q[1].vev.instrument, event_q[1].vev.ev.msg.side[0],
+                                    event_q[1].limit_level);
+    end else if (order_found_4) begin
+      level_rd_en   = 1'b1;
+      level_rd_addr = level_address(rec_rdata.instrument, rec_rdata.side, rec_rdata.level);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 4: ORDER CHECKS
+  // ---------------------------------------------------------------------------
+  price_t level_offset;
+
+  assign mrt_age_ts       = event_q[4].vev.ev.ts;
+  assign mrt_age_entry_ts = rec_rdata.entry_ts;
+  assign level_offset     = price_t'(rec_rdata.level) * event_q[4].vev.cfg.tick;
+
+  always_comb begin
+    event_d[4] = event_q[4];
+    if (order_found_4) begin
+      event_d[4].rec = rec_rdata;
+      event_d[4].qty = qty_rdata;
+      event_d[4].next = lnext_rdata;
+      event_d[4].prev = lprev_rdata;
+      event_d[4].age = mrt_age;
+      event_d[4].mismatch   = rec_rdata.instrument != event_q[4].vev.instrument ||
+                              rec_rdata.side != event_q[4].vev.ev.msg.side[0];
+      event_d[4].same_level = rec_rdata.level == event_q[4].limit_level;
+      event_d[4].qty_filled = event_q[4].vev.ev.msg.qty <= qty_rdata.filled;
+      event_d[4].qty_lower = event_q[4].vev.ev.msg.qty < qty_rdata.qty;
+      event_d[4].old_leaves = qty_rdata.qty - qty_rdata.filled;
+      event_d[4].new_leaves = event_q[4].vev.ev.msg.qty - qty_rdata.filled;
+      event_d[4].old_price = level_offset;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 5: DECISION
+  // ---------------------------------------------------------------------------
+  book_ev_t     decide_in;
+  core_action_e action;
+  reason_e      reason;
+  logic         mrt_blocks;
+
+  assign decide_in       = event_q[5];
+  assign mrt_check_age   = decide_in.age;
+  assign mrt_check_dwell = decide_in.vev.cfg.dwell;
+  assign mrt_check_mode  = decide_in.vev.cfg.mrt_mode;
+  assign mrt_blocks      = !mrt_check_eligible;
+
+  always_comb begin
+    action = ACT_NONE;
+    reason = RSN_NONE;
+    unique case (decide_in.op)
+      OP_NEW: begin
+        if (decide_in.closed) begin
+          reason = RSN_SESSION_CLOSED;
+        end else if (decide_in.vev.reject != RSN_NONE) begin
+          reason = decide_in.vev.reject;
+        end else if (decide_in.dir.hit) begin
+          reason = RSN_DUPLICATE_ID;
+        end else if (!alloc_valid) begin
+          reason = RSN_STORE_FULL;
+        end else if (decide_in.dir.full) begin
+          reason = RSN_DIRECTORY_FULL;
+        end else if (decide_in.crossing) begin
+          action = ACT_FILL_NEW;
+        end else if (decide_in.vev.ev.msg.order_type == ORD_LIMIT) begin
+          action = ACT_REST;
+        end else begin
+          action = ACT_NO_REST;
+        end
+      end
+      OP_CANCEL, OP_REPLACE: begin
+        if (decide_in.closed) begin
+          reason = RSN_SESSION_CLOSED;
+        end else if (decide_in.vev.reject != RSN_NONE) begin
+          reason = decide_in.vev.reject;
+        end else if (!decide_in.dir.hit) begin
+          reason = RSN_UNKNOWN_ID;
+        end else if (decide_in.mismatch) begin
+          reason = RSN_MISMATCH;
+        end else if (decide_in.qty.cancel_pending) begin
+          reason = RSN_CANCEL_PENDING;
+        end else if (mrt_blocks) begin
+          reason = RSN_MRT;
+        end else if (decide_in.op == OP_CANCEL) begin
+          action = ACT_CANCEL;
+        end else if (decide_in.qty_filled) begin
+          action = ACT_REPLACE_FILLED;
+        end else if (decide_in.same_level && decide_in.qty_lower) begin
+          action = ACT_KEEP;
+        end else if (decide_in.same_level) begin
+          action = ACT_REQUEUE;
+        end else if (decide_in.crossing) begin
+          action = ACT_FILL_REPLACE;
+        end else begin
+          action = ACT_MOVE;
+        end
+      end
+      OP_MASS_CANCEL: begin
+        if (decide_in.closed) begin
+          reason = RSN_SESSION_CLOSED;
+        end else if (decide_in.vev.reject != RSN_NONE) begin
+          reason = decide_in.vev.reject;
+        end else begin
+          action = ACT_SUMMARY;
+        end
+      end
+      OP_ADMIN:     action = ACT_ADMIN;
+      OP_LANE_DOWN: action = ACT_SUMMARY;
+      default:      action = ACT_NONE;
+    endcase
+    if (reason != RSN_NONE) begin
+      action = ACT_REJECT;
+    end
+  end
+
+  always_comb begin
+    event_d[5]           = decide_in;
+    event_d[5].action    = action;
+    event_d[5].reason    = reason;
+    event_d[5].old_price = decide_in.old_price + decide_in.vev.cfg.band_low;
+    unique case (decide_in.op)
+      OP_NEW: begin
+        event_d[5].leaves = decide_in.vev.ev.msg.qty;
+        event_d[5].filled = '0;
+      end
+      OP_CANCEL: begin
+        event_d[5].leaves = decide_in.old_leaves;
+        event_d[5].filled = decide_in.qty.filled;
+      end
+      OP_REPLACE: begin
+        event_d[5].leaves = decide_in.new_leaves;
+        event_d[5].filled = decide_in.qty.filled;
+      end
+      default: begin
+        event_d[5].leaves = '0;
+        event_d[5].filled = '0;
+      end
+    endcase
+  end
+
+  assign decided_valid = valid_q[LookupStages-1];
+  assign decided_event = event_d[LookupStages-1];
+
+  // ---------------------------------------------------------------------------
+  // SCOREBOARD VIEW
+  // ---------------------------------------------------------------------------
+  // Until its response is back, an event of the lane may yet free or take the
+  // lane's CAM place, so a new order of that lane waits.
+  always_comb begin
+    for (int k = 0; k < LookupStages; k++) begin
+      stage_valid[k]      = valid_q[k];
+      stage_book[k]       = uses_directory[k];
+      stage_instrument[k] = event_q[k].vev.instrument;
+      stage_directory[k]  = uses_directory[k];
+      stage_set0[k]       = event_q[k].vev.set0;
+      stage_set1[k]       = event_q[k].vev.set1;
+      stage_lane[k]       = event_q[k].vev.ev.lane;
+      if (k < 3) begin
+        stage_cam[k] = uses_directory[k];
+      end else if (k == 3) begin
+        stage_cam[k] = uses_directory[k] &&
+                       ((dir_resp.hit && dir_resp.hit_loc.cam) ||
+                        (!dir_resp.hit && !dir_resp.full && dir_resp.insert_loc.cam));
+      end else begin
+        stage_cam[k] = uses_directory[k] &&
+                       ((event_q[k].dir.hit && event_q[k].dir.hit_loc.cam) ||
+                        (!event_q[k].dir.hit && !event_q[k].dir.full &&
+                         event_q[k].dir.insert_loc.cam));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,632 @@
+// Book stages 6 to 9: level, link, record and directory writes, then the event's reports.
+module amp_core_stage_update
+  import amp_pkg::*;
+  import amp_core_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic advance, // low while a crossing order waits for its fill loop
+
+    input logic     decided_valid,
+    input book_ev_t decided_event,
+
+    // fill loop
+    output logic         fill_go,
+    output fill_start_t  fill_start,
+    input  logic         fill_done,
+    input  fill_result_t fill_result,
+
+    // old level data, read in stage 4
+    input  level_ptr_t                     ptr_rdata,
+    input  logic                           ptr_rd_occupied,
+    input  agg_qty_t                       agg_rdata,
+    input  level_mrt_t                     mrt_rdata,
+    output level_mrt_t                     mrt_old_stored,
+    output logic                           mrt_old_occupied,
+    output bucket_stamp_t                  mrt_old_stamp,
+    output logic          [           4:0] mrt_old_clear_from,
+    output logic          [EpochWidth-1:0] mrt_old_epoch,
+    input  level_mrt_t                     mrt_old_aligned,
+
+    // level writes
+    output logic        level_wr_en,
+    output level_addr_t level_wr_addr,
+    output level_ptr_t  ptr_wdata,
+    output agg_qty_t    agg_wdata,
+    output level_mrt_t  mrt_wdata,
+    output book_ev_t    level_wr_event, // event behind the level write
+
+    // order writes
+    output logic        rec_wr_en,
+    output handle_t     rec_wr_addr,
+    output order_rec_t  rec_wdata,
+    output logic        qty_wr_en,
+    output handle_t     qty_wr_addr,
+    output order_qty_t  qty_wdata,
+    output logic        lnext_wr_en,
+    output handle_t     lnext_wr_addr,
+    output handle_ptr_t lnext_wdata,
+    output logic        lprev_wr_en,
+    output handle_t     lprev_wr_addr,
+    output handle_ptr_t lprev_wdata,
+
+    input  handle_t alloc_handle,
+    output logic    alloc_take,
+
+    output logic     dir_req_valid,
+    output dir_req_t dir_req,
+
+    output logic         sess_push,
+    output session_req_t sess_push_req,
+    output logic         free_push,
+    output handle_t      free_push_handle,
+    output logic         occ_push,
+    output occ_req_t     occ_push_req,
+
+    output logic      item_valid,
+    output book_out_t item,
+
+    output logic    count_event_done,
+    output logic    count_reject,
+    output reason_e count_reason,
+
+    output logic   [UpdateStages-1:0] stage_valid,
+    output logic   [UpdateStages-1:0] stage_book,
+    output instr_t                    stage_instrument[UpdateStages]
+);
+
+  // ---------------------------------------------------------------------------
+  // STAGE REGISTERS
+  // ---------------------------------------------------------------------------
+  logic         valid_q                                         [    UpdateStages];
+  book_ev_t     event_q                                         [    UpdateStages];
+  update_t      update_q                                        [1:UpdateStages-1];
+  update_t      update_d;
+  book_ev_t     event_6;
+  book_ev_t     event_6_out;
+  logic         fresh_q;  // first cycle of the event in stage 6
+  logic         done_q;  // fill loop result captured
+  fill_result_t result_q;
+
+  assign event_6 = event_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < UpdateStages; k++) begin
+        valid_q[k] <= 1'b0;
+      end
+      fresh_q <= 1'b0;
+      done_q  <= 1'b0;
+    end else begin
+      if (advance) begin
+        valid_q[0] <= decided_valid;
+        for (int k = 1; k < UpdateStages; k++) begin
+          valid_q[k] <= valid_q[k-1];
+        end
+      end
+      fresh_q <= advance && decided_valid;
+      if (advance) begin
+        done_q <= 1'b0;
+      end else if (fill_done) begin
+        done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      event_q[0]  <= decided_event;
+      event_q[1]  <= event_6_out;
+      update_q[1] <= update_d;
+      for (int k = 2; k < UpdateStages; k++) begin
+        event_q[k]  <= event_q[k-1];
+        update_q[k] <= update_q[k-1];
+      end
+    end
+    if (fill_done) begin
+      result_q <= fill_result;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 6: FILL LOOP HANDOFF
+  // ---------------------------------------------------------------------------
+  logic to_fill;
+
+  assign to_fill = valid_q[0] && (event_6.action == ACT_FILL_NEW ||
+                                  event_6.action == ACT_FILL_REPLACE);
+  assign advance = !(to_fill && !done_q);
+  assign fill_go = to_fill && fresh_q;
+
+  always_comb begin
+    fill_start = '0;
+    fill_start.dry = event_6.op == OP_NEW && event_6.vev.ev.msg.order_type == ORD_FOK;
+    fill_start.ends_event = event_6.op == OP_NEW;
+    fill_start.side = event_6.vev.ev.msg.side[0];
+    fill_start.instrument = event_6.vev.instrument;
+    fill_start.start_level = event_6.start_level;
+    fill_start.limit_level = event_6.limit_level;
+    fill_start.leaves = event_6.leaves;
+    fill_start.filled = event_6.filled;
+    fill_start.order_type  = event_6.op == OP_NEW ? event_6.vev.ev.msg.order_type
+                                                  : event_6.rec.order_type;
+    fill_start.lane = event_6.vev.ev.lane;
+    fill_start.session = event_6.vev.ev.msg.session;
+    fill_start.coid = event_6.vev.ev.msg.coid;
+    fill_start.seq = event_6.vev.ev.seq;
+    fill_start.ts = event_6.vev.ev.ts;
+    fill_start.band_low = event_6.vev.cfg.band_low;
+    fill_start.tick = event_6.vev.cfg.tick;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 6: OUTCOME AFTER FILLS
+  // ---------------------------------------------------------------------------
+  qty_t leaves;
+  qty_t filled;
+  logic killed;
+  logic is_limit;
+  logic rest_new;
+  logic drop_new;
+  logic move;
+  logic remove;
+  logic requeue;
+  logic requeue_links;  // requeue of an order that is not yet the tail
+  logic keep;
+  logic fill_new_done;
+  handle_t handle;
+
+  always_comb begin
+    leaves = to_fill ? result_q.leaves : event_6.leaves;
+    filled = to_fill ? result_q.filled : event_6.filled;
+    killed = to_fill && result_q.killed;
+    is_limit = event_6.vev.ev.msg.order_type == ORD_LIMIT;
+
+    fill_new_done = event_6.action == ACT_FILL_NEW;
+    rest_new = event_6.action == ACT_REST || (fill_new_done && !killed && leaves != '0 && is_limit);
+    drop_new = event_6.action == ACT_NO_REST ||
+               (fill_new_done && (killed || (leaves != '0 && !is_limit)));
+    move = event_6.action == ACT_MOVE || (event_6.action == ACT_FILL_REPLACE && leaves != '0);
+    remove   = event_6.action == ACT_CANCEL || event_6.action == ACT_REPLACE_FILLED ||
+               (event_6.action == ACT_FILL_REPLACE && leaves == '0);
+    requeue = event_6.action == ACT_REQUEUE;
+    requeue_links = requeue && event_6.next.valid;
+    keep = event_6.action == ACT_KEEP;
+    handle = event_6.op == OP_NEW ? alloc_handle : event_6.dir.handle;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 6: LEVEL RECORDS
+  // ---------------------------------------------------------------------------
+  level_ptr_t old_ptr_data;
+  agg_qty_t   old_agg_data;
+  level_mrt_t old_mrt_data;
+  logic       old_occupied_data;
+  level_ptr_t old_ptr_held_q;
+  agg_qty_t   old_agg_held_q;
+  level_mrt_t old_mrt_held_q;
+  logic       old_occupied_held_q;
+
+  // A crossing replace sits in stage 6 through its fill loop, so the old
+  // level data is held from its arrival cycle.
+  always_ff @(posedge clk) begin
+    if (fresh_q) begin
+      old_ptr_held_q      <= ptr_rdata;
+      old_agg_held_q      <= agg_rdata;
+      old_mrt_held_q      <= mrt_rdata;
+      old_occupied_held_q <= ptr_rd_occupied;
+    end
+  end
+
+  assign old_ptr_data       = fresh_q ? ptr_rdata : old_ptr_held_q;
+  assign old_agg_data       = fresh_q ? agg_rdata : old_agg_held_q;
+  assign old_mrt_data       = fresh_q ? mrt_rdata : old_mrt_held_q;
+  assign old_occupied_data  = fresh_q ? ptr_rd_occupied : old_occupied_held_q;
+
+  assign mrt_old_stored     = old_mrt_data;
+  assign mrt_old_occupied   = old_occupied_data;
+  assign mrt_old_stamp      = event_6.stamp;
+  assign mrt_old_clear_from = event_6.vev.cfg.mrt_clear_from;
+  assign mrt_old_epoch      = event_6.vev.cfg.mrt_epoch;
+
+  level_ptr_t new_ptr;
+  agg_qty_t   new_agg;
+  level_mrt_t new_mrt;
+  level_ptr_t old_ptr;
+  agg_qty_t   old_agg;
+
+  always_comb begin
+    new_ptr = event_6.new_ptr;
+    new_agg = event_6.new_agg;
+    new_mrt = event_6.new_mrt;
+    if (rest_new || move) begin
+      new_ptr.head      = event_6.new_occupied ? event_6.new_ptr.head : handle;
+      new_ptr.tail      = handle;
+      new_ptr.count     = event_6.new_occupied ? event_6.new_ptr.count + 1'b1 : count_t'(1);
+      new_agg           = event_6.new_agg + AggQtyWidth'(leaves);
+      new_mrt.bitmap[0] = 1'b1;
+    end else if (requeue || keep) begin
+      if (requeue_links) begin
+        new_ptr.head = event_6.prev.valid ? event_6.new_ptr.head : event_6.next.handle;
+        new_ptr.tail = handle;
+      end
+      new_agg = event_6.new_agg - AggQtyWidth'(event_6.old_leaves) + AggQtyWidth'(leaves);
+      if (requeue) begin
+        new_mrt.bitmap[0] = 1'b1;
+      end
+    end
+
+    old_ptr       = old_ptr_data;
+    old_ptr.count = old_ptr_data.count - 1'b1;
+    old_ptr.head  = event_6.prev.valid ? old_ptr_data.head : event_6.next.handle;
+    old_ptr.tail  = event_6.next.valid ? old_ptr_data.tail : event_6.prev.handle;
+    old_agg       = old_agg_data - AggQtyWidth'(event_6.old_leaves);
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 6: ITEM LIST
+  // ---------------------------------------------------------------------------
+  item_e [ItemsPerEvent-1:0] items;
+  logic [1:0] item_count;
+  reason_e    cancel_reason;
+
+  always_comb begin
+    unique case (event_6.vev.ev.msg.order_type)
+      ORD_FOK:    cancel_reason = RSN_FOK_KILL;
+      ORD_MARKET: cancel_reason = RSN_MARKET_REMAIN;
+      default:    cancel_reason = RSN_IOC_REMAINDER;
+    endcase
+  end
+
+  always_comb begin
+    for (int k = 0; k < ItemsPerEvent; k++) begin
+      items[k] = ITEM_NONE;
+    end
+    item_count = 2'd0;
+    unique case (event_6.action)
+      ACT_REJECT: begin
+        items[0]   = ITEM_REJECT;
+        item_count = 2'd1;
+      end
+      ACT_REST: begin
+        items[0]   = ITEM_ACK_NEW;
+        items[1]   = ITEM_NEW_LEVEL;
+        item_count = 2'd2;
+      end
+      ACT_NO_REST: begin
+        items[0]   = ITEM_ACK_NEW;
+        items[1]   = ITEM_CANCELLED;
+        item_count = 2'd2;
+      end
+      ACT_FILL_NEW: begin
+        if (rest_new) begin
+          items[0]   = ITEM_NEW_LEVEL;
+          item_count = 2'd1;
+        end else if (drop_new) begin
+          items[0]   = ITEM_CANCELLED;
+          item_count = 2'd1;
+        end
+      end
+      ACT_CANCEL: begin
+        items[0]   = ITEM_ACK_CANCEL;
+        items[1]   = ITEM_OLD_LEVEL;
+        item_count = 2'd2;
+      end
+      ACT_REPLACE_FILLED: begin
+        items[0]   = ITEM_CANCELLED;
+        items[1]   = ITEM_OLD_LEVEL;
+        item_count = 2'd2;
+      end
+      ACT_KEEP, ACT_REQUEUE: begin
+        items[0]   = ITEM_ACK_REPLACE;
+        items[1]   = ITEM_NEW_LEVEL;
+        item_count = 2'd2;
+      end
+      ACT_MOVE: begin
+        items[0]   = ITEM_ACK_REPLACE;
+        items[1]   = ITEM_OLD_LEVEL;
+        items[2]   = ITEM_NEW_LEVEL;
+        item_count = 2'd3;
+      end
+      ACT_FILL_REPLACE: begin
+        items[0] = ITEM_OLD_LEVEL;
+        if (move) begin
+          items[1]   = ITEM_NEW_LEVEL;
+          item_count = 2'd2;
+        end else begin
+          item_count = 2'd1;
+        end
+      end
+      ACT_ADMIN: begin
+        items[0] = ITEM_ADMIN;
+        if (event_6.vev.ev.admin.op == ADM_STATE && event_6.vev.admin_status == CMT_OK) begin
+          items[1]   = ITEM_STATE;
+          item_count = 2'd2;
+        end else begin
+          item_count = 2'd1;
+        end
+      end
+      ACT_SUMMARY: begin
+        items[0]   = ITEM_SUMMARY;
+        item_count = 2'd1;
+      end
+      default: begin
+        item_count = 2'd0;
+      end
+    endcase
+  end
+
+  always_comb begin
+    update_d = '0;
+    update_d.handle = handle;
+    update_d.append_late = move || requeue_links;
+    update_d.old_ptr = old_ptr;
+    update_d.old_agg = old_agg;
+    update_d.old_mrt = mrt_old_aligned;
+    update_d.old_write = remove || move;
+    update_d.old_clear = (remove || move) && old_ptr.count == '0;
+    update_d.new_ptr = new_ptr;
+    update_d.new_agg = new_agg;
+    update_d.rest_new = rest_new;
+    update_d.cancel_reason = event_6.action == ACT_REPLACE_FILLED ? RSN_REPLACE_FILLED
+                                                                  : cancel_reason;
+    update_d.items = items;
+    update_d.item_count = item_count;
+  end
+
+  // the event record leaves stage 6 with the quantities after fills
+  always_comb begin
+    event_6_out        = event_6;
+    event_6_out.leaves = leaves;
+    event_6_out.filled = filled;
+  end
+
+  // ---------------------------------------------------------------------------
+  // LEVEL WRITES
+  // ---------------------------------------------------------------------------
+  // New level in stage 6, old level in stage 7.
+  logic go_6;
+
+  assign go_6 = valid_q[0] && advance;
+
+  always_comb begin
+    level_wr_en    = 1'b0;
+    level_wr_event = event_q[1];
+    level_wr_addr  = '0;
+    ptr_wdata      = '0;
+    agg_wdata      = '0;
+    mrt_wdata      = '0;
+    if (go_6 && (rest_new || move || requeue || keep)) begin
+      level_wr_en = 1'b1;
+      level_wr_event = event_6;
+      level_wr_addr =
+          level_address(event_6.vev.instrument, event_6.vev.ev.msg.side[0], event_6.limit_level);
+      ptr_wdata = new_ptr;
+      agg_wdata = new_agg;
+      mrt_wdata = new_mrt;
+    end else if (valid_q[1] && update_q[1].old_write) begin
+      level_wr_en = 1'b1;
+      level_wr_addr =
+          level_address(event_q[1].rec.instrument, event_q[1].rec.side, event_q[1].rec.level);
+      ptr_wdata = update_q[1].old_ptr;
+      agg_wdata = update_q[1].old_agg;
+      mrt_wdata = update_q[1].old_mrt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LINK WRITES
+  // ---------------------------------------------------------------------------
+  // Stage 6 unlinks the order or links a new one behind the tail, stage 8
+  // links a moved order behind the new tail, stage 9 ends the list at it.
+  logic unlink;
+
+  assign unlink = remove || move || requeue_links;
+
+  always_comb begin
+    lnext_wr_en   = 1'b0;
+    lnext_wr_addr = '0;
+    lnext_wdata   = '0;
+    lprev_wr_en   = 1'b0;
+    lprev_wr_addr = '0;
+    lprev_wdata   = '0;
+    if (go_6 && unlink) begin
+      lnext_wr_en   = event_6.prev.valid;
+      lnext_wr_addr = event_6.prev.handle;
+      lnext_wdata   = event_6.next;
+      lprev_wr_en   = event_6.next.valid;
+      lprev_wr_addr = event_6.next.handle;
+      lprev_wdata   = event_6.prev;
+    end else if (go_6 && rest_new) begin
+      lnext_wr_en   = event_6.new_occupied;
+      lnext_wr_addr = event_6.new_ptr.tail;
+      lnext_wdata   = '{valid: 1'b1, handle: handle};
+      lprev_wr_en   = 1'b1;
+      lprev_wr_addr = handle;
+      lprev_wdata   = '{valid: event_6.new_occupied, handle: event_6.new_ptr.tail};
+    end else if (valid_q[2] && update_q[2].rest_new) begin
+      lnext_wr_en   = 1'b1;
+      lnext_wr_addr = update_q[2].handle;
+      lnext_wdata   = '0;
+    end else if (valid_q[2] && update_q[2].append_late) begin
+      lnext_wr_en   = event_q[2].new_occupied;
+      lnext_wr_addr = event_q[2].new_ptr.tail;
+      lnext_wdata   = '{valid: 1'b1, handle: update_q[2].handle};
+      lprev_wr_en   = 1'b1;
+      lprev_wr_addr = update_q[2].handle;
+      lprev_wdata   = '{valid: event_q[2].new_occupied, handle: event_q[2].new_ptr.tail};
+    end else if (valid_q[3] && update_q[3].append_late) begin
+      lnext_wr_en   = 1'b1;
+      lnext_wr_addr = update_q[3].handle;
+      lnext_wdata   = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RECORD AND QUANTITY WRITES
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    rec_wr_en   = go_6 && (rest_new || move || requeue);
+    rec_wr_addr = handle;
+    rec_wdata   = event_6.rec;
+    if (event_6.op == OP_NEW) begin
+      rec_wdata.instrument = event_6.vev.instrument;
+      rec_wdata.side       = event_6.vev.ev.msg.side[0];
+      rec_wdata.order_type = event_6.vev.ev.msg.order_type;
+      rec_wdata.lane       = event_6.vev.ev.lane;
+      rec_wdata.session    = event_6.vev.ev.msg.session;
+      rec_wdata.account    = event_6.vev.ev.msg.account;
+      rec_wdata.coid       = event_6.vev.ev.msg.coid;
+      rec_wdata.dir_loc    = event_6.dir.insert_loc;
+    end
+    rec_wdata.level     = event_6.limit_level;
+    rec_wdata.entry_ts  = event_6.vev.ev.ts;
+    rec_wdata.entry_seq = event_6.vev.ev.seq;
+
+    qty_wr_en           = go_6 && (rest_new || move || requeue || keep);
+    qty_wr_addr         = handle;
+    qty_wdata           = '{qty: event_6.vev.ev.msg.qty, filled: filled, cancel_pending: 1'b0};
+  end
+
+  assign alloc_take = go_6 && rest_new;
+
+  // ---------------------------------------------------------------------------
+  // DIRECTORY, SESSION, FREE LIST AND OCCUPANCY
+  // ---------------------------------------------------------------------------
+  logic [2:0] key_lane;
+  logic       cam_reserved;
+
+  always_comb begin
+    key_lane = '0;
+    key_lane[LaneWidth-1:0] = event_6.vev.ev.lane;
+  end
+
+  assign cam_reserved = event_6.op == OP_NEW && !event_6.dir.hit && !event_6.dir.full &&
+                        event_6.dir.insert_loc.cam;
+
+  always_comb begin
+    dir_req_valid  = 1'b0;
+    dir_req        = '0;
+    dir_req.key    = dir_key(key_lane, event_6.vev.ev.msg.session, event_6.vev.ev.msg.coid);
+    dir_req.set0   = event_6.vev.set0;
+    dir_req.set1   = event_6.vev.set1;
+    dir_req.handle = handle;
+    if (go_6 && rest_new) begin
+      dir_req_valid = 1'b1;
+      dir_req.op    = DIR_INSERT;
+      dir_req.loc   = event_6.dir.insert_loc;
+    end else if (go_6 && remove) begin
+      dir_req_valid = 1'b1;
+      dir_req.op    = DIR_DELETE;
+      dir_req.loc   = event_6.dir.hit_loc;
+    end else if (go_6 && cam_reserved) begin
+      dir_req_valid = 1'b1;
+      dir_req.op    = DIR_RELEASE;
+      dir_req.loc   = event_6.dir.insert_loc;
+    end
+  end
+
+  logic admin_session;
+
+  assign admin_session = event_6.action == ACT_ADMIN && event_6.vev.admin_status == CMT_OK &&
+                         (event_6.vev.ev.admin.op == ADM_SESSION_UP ||
+                          event_6.vev.ev.admin.op == ADM_SESSION_DOWN);
+
+  always_comb begin
+    sess_push_req            = '0;
+    sess_push_req.session    = global_session(event_6.vev.ev.lane, event_6.vev.ev.msg.session);
+    sess_push_req.handle     = handle;
+    sess_push_req.instrument = event_6.vev.instrument;
+    sess_push_req.side       = event_6.vev.ev.msg.side[0];
+    sess_push                = go_6 && (rest_new || remove || admin_session);
+    if (remove) begin
+      sess_push_req.op = SESS_UNLINK;
+    end else if (admin_session) begin
+      sess_push_req.op = event_6.vev.ev.admin.op == ADM_SESSION_UP ? SESS_OPEN : SESS_CLOSE;
+      sess_push_req.session =
+          global_session(event_6.vev.ev.admin.lane[LaneWidth-1:0], event_6.vev.ev.admin.session);
+      sess_push_req.handle = '0;
+      sess_push_req.instrument = '0;
+      sess_push_req.side = 1'b0;
+    end else begin
+      sess_push_req.op = SESS_LINK;
+    end
+  end
+
+  assign free_push        = go_6 && remove;
+  assign free_push_handle = handle;
+
+  always_comb begin
+    occ_push     = 1'b0;
+    occ_push_req = '0;
+    if (go_6 && (rest_new || move) && !event_6.new_occupied) begin
+      occ_push                = 1'b1;
+      occ_push_req.op         = OCC_SET;
+      occ_push_req.instrument = event_6.vev.instrument;
+      occ_push_req.side       = event_6.vev.ev.msg.side[0];
+      occ_push_req.level      = event_6.limit_level;
+    end else if (valid_q[1] && update_q[1].old_clear) begin
+      occ_push                = 1'b1;
+      occ_push_req.op         = OCC_CLEAR;
+      occ_push_req.instrument = event_q[1].rec.instrument;
+      occ_push_req.side       = event_q[1].rec.side;
+      occ_push_req.level      = event_q[1].rec.level;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REPORTS, ONE ITEM A CYCLE FROM STAGE 7
+  // ---------------------------------------------------------------------------
+  // The head item of a crossing order leaves in stage 6, ahead of its fills.
+  book_out_t head_item;
+
+  always_comb begin
+    report_t report;
+    if (event_6.op == OP_NEW) begin
+      report        = message_report(event_6.vev, RPT_ACK_NEW, RSN_NONE);
+      report.leaves = event_6.vev.ev.msg.qty;
+    end else begin
+      report            = message_report(event_6.vev, RPT_ACK_REPLACE, RSN_NONE);
+      report.order_type = event_6.rec.order_type;
+      report.leaves     = event_6.new_leaves;
+      report.filled     = event_6.qty.filled;
+    end
+    head_item = report_item(report, 1'b0);
+  end
+
+  always_comb begin
+    item_valid = 1'b0;
+    item       = '0;
+    if (fill_go) begin
+      item_valid = 1'b1;
+      item       = head_item;
+    end else begin
+      for (int k = 1; k < UpdateStages; k++) begin
+        if (valid_q[k] && update_q[k].item_count > 2'(k - 1)) begin
+          item_valid = 1'b1;
+          item = build_item(update_q[k].items[k-1], event_q[k], update_q[k],
+                            update_q[k].item_count == 2'(k));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COUNTERS AND SCOREBOARD VIEW
+  // ---------------------------------------------------------------------------
+  assign count_event_done = valid_q[UpdateStages-1];
+  assign count_reject     = valid_q[UpdateStages-1] && event_q[UpdateStages-1].action == ACT_REJECT;
+  assign count_reason     = event_q[UpdateStages-1].reason;
+
+  always_comb begin
+    for (int k = 0; k < UpdateStages; k++) begin
+      stage_valid[k] = valid_q[k];
+      stage_book[k]       = valid_q[k] && event_q[k].vev.ev.kind == EV_MESSAGE &&
+                            event_q[k].vev.reject == RSN_NONE &&
+                            (event_q[k].op == OP_NEW || event_q[k].op == OP_CANCEL ||
+                             event_q[k].op == OP_REPLACE);
+      stage_instrument[k] = event_q[k].vev.instrument;
+    end
+  end
+
+endmodule

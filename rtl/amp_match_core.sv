@@ -1,0 +1,625 @@
+// Match core: issue, book stages, fill loop and the port schedule of the book RAMs.
+module amp_match_core
+  import amp_pkg::*;
+  import amp_core_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic          vev_valid,
+    output logic          vev_ready,
+    input  vevent_t       vev,
+    input  bucket_shift_t bucket_shift,
+
+    // order directory
+    output logic      dir_req_valid,
+    output dir_req_t  dir_req,
+    input  logic      dir_resp_valid,
+    input  dir_resp_t dir_resp,
+
+    // order store
+    output logic         rec_en,
+    output logic         rec_we,
+    output handle_t      rec_addr,
+    output order_rec_t   rec_wdata,
+    input  order_rec_t   rec_rdata,
+    output logic         qty_en,
+    output logic         qty_we,
+    output handle_t      qty_addr,
+    output order_qty_t   qty_wdata,
+    input  order_qty_t   qty_rdata,
+    output logic         lnext_en,
+    output logic         lnext_we,
+    output handle_t      lnext_addr,
+    output handle_ptr_t  lnext_wdata,
+    input  handle_ptr_t  lnext_rdata,
+    output logic         lprev_en,
+    output logic         lprev_we,
+    output handle_t      lprev_addr,
+    output handle_ptr_t  lprev_wdata,
+    input  handle_ptr_t  lprev_rdata,
+    input  logic         alloc_valid,
+    input  handle_t      alloc_handle,
+    output logic         alloc_take,
+    output logic         free_valid,
+    output handle_t      free_handle,
+    input  logic         free_ready,
+    output logic         sess_valid,
+    input  logic         sess_ready,
+    output session_req_t sess_req,
+    input  logic         sess_idle,
+    output logic         open_rd_en,
+    output gsession_t    open_rd_session,
+    input  logic         open_rd_data,
+
+    // price ladder
+    output logic                                    ptr_en,
+    output logic                                    ptr_we,
+    output level_addr_t                             ptr_addr,
+    output level_ptr_t                              ptr_wdata,
+    input  level_ptr_t                              ptr_rdata,
+    input  logic                                    ptr_rd_occupied,
+    output logic                                    agg_en,
+    output logic                                    agg_we,
+    output level_addr_t                             agg_addr,
+    output agg_qty_t                                agg_wdata,
+    input  agg_qty_t                                agg_rdata,
+    output logic                                    mrt_en,
+    output logic                                    mrt_we,
+    output level_addr_t                             mrt_addr,
+    output level_mrt_t                              mrt_wdata,
+    input  level_mrt_t                              mrt_rdata,
+    output logic                                    occ_valid,
+    input  logic                                    occ_ready,
+    output occ_req_t                                occ,
+    input  best_t                                   best_bid         [NumInstruments],
+    input  best_t                                   best_ask         [NumInstruments],
+    input  logic               [NumInstruments-1:0] best_busy,
+    output logic                                    search_valid,
+    output level_search_req_t                       search_req,
+    input  logic                                    search_resp_valid,
+    input  level_search_resp_t                      search_resp,
+
+    // reports and market data
+    output logic      out_valid,
+    input  logic      out_ready,
+    output book_out_t out,
+
+    output logic        book_idle,
+    output book_count_t count,
+    output logic        wheel_empty
+);
+
+
+  // ---------------------------------------------------------------------------
+  // SIGNALS
+  // ---------------------------------------------------------------------------
+  logic                                     advance;
+  logic                                     issue_valid;
+  book_ev_t                                 issue_event;
+  logic                                     barrier_active;
+  logic                                     decided_valid;
+  book_ev_t                                 decided_event;
+
+  logic                                     lookup_dir_valid;
+  dir_req_t                                 lookup_dir_req;
+  logic                                     lookup_order_rd_en;
+  handle_t                                  lookup_order_rd_addr;
+  logic                                     lookup_level_rd_en;
+  level_addr_t                              lookup_level_rd_addr;
+  logic                                     prime_valid;
+  book_ev_t                                 prime_event;
+
+  logic          [        LookupStages-1:0] lookup_stage_valid;
+  logic          [        LookupStages-1:0] lookup_stage_book;
+  instr_t                                   lookup_stage_instrument[LookupStages];
+  logic          [        LookupStages-1:0] lookup_stage_directory;
+  dir_set_t                                 lookup_stage_set0      [LookupStages];
+  dir_set_t                                 lookup_stage_set1      [LookupStages];
+  lane_t                                    lookup_stage_lane      [LookupStages];
+  logic          [        LookupStages-1:0] lookup_stage_cam;
+  logic          [        UpdateStages-1:0] update_stage_valid;
+  logic          [        UpdateStages-1:0] update_stage_book;
+  instr_t                                   update_stage_instrument[UpdateStages];
+  logic          [          BookStages-1:0] stage_book;
+  instr_t                                   stage_instrument       [  BookStages];
+  logic          [$clog2(BookStages+1)-1:0] stage_count;
+
+  // mrt
+  ts_t                                      mrt_stamp_ts;
+  bucket_stamp_t                            mrt_stamp;
+  ts_t                                      mrt_age_ts;
+  ts_t                                      mrt_age_entry_ts;
+  ts_t                                      mrt_age;
+  ts_t                                      mrt_check_age;
+  dwell_t                                   mrt_check_dwell;
+  mrt_mode_e                                mrt_check_mode;
+  logic                                     mrt_check_eligible;
+  level_mrt_t                               mrt_new_stored;
+  logic                                     mrt_new_occupied;
+  bucket_stamp_t                            mrt_new_stamp;
+  logic          [                     4:0] mrt_new_clear_from;
+  logic          [          EpochWidth-1:0] mrt_new_epoch;
+  level_mrt_t                               mrt_new_aligned;
+  level_mrt_t                               mrt_old_stored;
+  logic                                     mrt_old_occupied;
+  bucket_stamp_t                            mrt_old_stamp;
+  logic          [                     4:0] mrt_old_clear_from;
+  logic          [          EpochWidth-1:0] mrt_old_epoch;
+  level_mrt_t                               mrt_old_aligned;
+
+  // update stages
+  logic                                     fill_go;
+  fill_start_t                              fill_start;
+  logic                                     fill_done;
+  fill_result_t                             fill_result;
+  logic                                     update_level_wr_en;
+  level_addr_t                              update_level_wr_addr;
+  level_ptr_t                               update_ptr_wdata;
+  agg_qty_t                                 update_agg_wdata;
+  level_mrt_t                               update_mrt_wdata;
+  book_ev_t                                 update_level_wr_event;
+  logic                                     update_rec_wr_en;
+  handle_t                                  update_rec_wr_addr;
+  order_rec_t                               update_rec_wdata;
+  logic                                     update_qty_wr_en;
+  handle_t                                  update_qty_wr_addr;
+  order_qty_t                               update_qty_wdata;
+  logic                                     update_lnext_wr_en;
+  handle_t                                  update_lnext_wr_addr;
+  handle_ptr_t                              update_lnext_wdata;
+  logic                                     update_lprev_wr_en;
+  handle_t                                  update_lprev_wr_addr;
+  handle_ptr_t                              update_lprev_wdata;
+  logic                                     update_dir_valid;
+  dir_req_t                                 update_dir_req;
+  logic                                     update_sess_push;
+  session_req_t                             update_sess_req;
+  logic                                     update_free_push;
+  handle_t                                  update_free_handle;
+  logic                                     update_occ_push;
+  occ_req_t                                 update_occ_req;
+  logic                                     update_item_valid;
+  book_out_t                                update_item;
+  logic                                     count_event_done;
+  logic                                     count_reject;
+  reason_e                                  count_reason;
+
+  // fill loop
+  logic                                     fill_active;
+  logic                                     fill_level_rd_en;
+  level_addr_t                              fill_level_rd_addr;
+  logic                                     fill_level_wr_en;
+  level_addr_t                              fill_level_wr_addr;
+  level_ptr_t                               fill_ptr_wdata;
+  agg_qty_t                                 fill_agg_wdata;
+  logic                                     fill_order_rd_en;
+  handle_t                                  fill_order_rd_addr;
+  logic                                     fill_qty_wr_en;
+  handle_t                                  fill_qty_wr_addr;
+  order_qty_t                               fill_qty_wdata;
+  logic                                     fill_lnext_rd_en;
+  handle_t                                  fill_lnext_rd_addr;
+  logic                                     fill_lprev_wr_en;
+  handle_t                                  fill_lprev_wr_addr;
+  handle_ptr_t                              fill_lprev_wdata;
+  logic                                     fill_dir_valid;
+  dir_req_t                                 fill_dir_req;
+  logic                                     fill_sess_push;
+  session_req_t                             fill_sess_req;
+  logic                                     fill_free_push;
+  handle_t                                  fill_free_handle;
+  logic                                     fill_occ_push;
+  occ_req_t                                 fill_occ_req;
+  logic                                     fill_item_valid;
+  book_out_t                                fill_item;
+  logic                                     count_fill;
+
+  // queues
+  logic          [                     5:0] out_room;
+  logic                                     out_empty;
+  logic                                     report_in_ready;
+  logic          [                     3:0] sess_room;
+  logic          [                     3:0] free_room;
+  logic          [                     3:0] occ_room;
+  logic                                     sess_empty;
+  logic                                     free_empty;
+  logic          [      NumInstruments-1:0] occ_pending;
+  logic                                     cross_quiet;
+  logic                                     issue_quiet;
+  logic                                     book_quiet;
+
+  // ---------------------------------------------------------------------------
+  // ISSUE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    stage_count = '0;
+    for (int k = 0; k < LookupStages; k++) begin
+      stage_book[k]       = lookup_stage_book[k];
+      stage_instrument[k] = lookup_stage_instrument[k];
+      stage_count         = stage_count + 4'(lookup_stage_valid[k]);
+    end
+    for (int k = 0; k < UpdateStages; k++) begin
+      stage_book[LookupStages+k]       = update_stage_book[k];
+      stage_instrument[LookupStages+k] = update_stage_instrument[k];
+      stage_count                      = stage_count + 4'(update_stage_valid[k]);
+    end
+  end
+
+  amp_core_issue u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .vev_valid       (vev_valid),
+      .vev_ready       (vev_ready),
+      .vev             (vev),
+      .best_bid        (best_bid),
+      .best_ask        (best_ask),
+      .best_busy       (best_busy),
+      .stage_book      (stage_book),
+      .stage_instrument(stage_instrument),
+      .stage_directory (lookup_stage_directory),
+      .stage_set0      (lookup_stage_set0),
+      .stage_set1      (lookup_stage_set1),
+      .stage_lane      (lookup_stage_lane),
+      .stage_cam       (lookup_stage_cam),
+      .occ_pending     (occ_pending),
+      .stage_count     (stage_count),
+      .freeze          (!advance),
+      .out_room        (out_room),
+      .sess_room       (sess_room),
+      .free_room       (free_room),
+      .occ_room        (occ_room),
+      .cross_quiet     (cross_quiet),
+      .issue_quiet     (issue_quiet),
+      .book_quiet      (book_quiet),
+      .issue_valid     (issue_valid),
+      .issue_event     (issue_event),
+      .barrier_active  (barrier_active),
+      .book_idle       (book_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // BOOK STAGES
+  // ---------------------------------------------------------------------------
+  amp_core_stage_lookup u_lookup (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .advance           (advance),
+      .issue_valid       (issue_valid),
+      .issue_event       (issue_event),
+      .dir_req_valid     (lookup_dir_valid),
+      .dir_req           (lookup_dir_req),
+      .dir_resp_valid    (dir_resp_valid),
+      .dir_resp          (dir_resp),
+      .open_rd_en        (open_rd_en),
+      .open_rd_session   (open_rd_session),
+      .open_rd_data      (open_rd_data),
+      .order_rd_en       (lookup_order_rd_en),
+      .order_rd_addr     (lookup_order_rd_addr),
+      .rec_rdata         (rec_rdata),
+      .qty_rdata         (qty_rdata),
+      .lnext_rdata       (lnext_rdata),
+      .lprev_rdata       (lprev_rdata),
+      .alloc_valid       (alloc_valid),
+      .level_rd_en       (lookup_level_rd_en),
+      .level_rd_addr     (lookup_level_rd_addr),
+      .ptr_rdata         (ptr_rdata),
+      .ptr_rd_occupied   (ptr_rd_occupied),
+      .agg_rdata         (agg_rdata),
+      .mrt_rdata         (mrt_rdata),
+      .mrt_stamp_ts      (mrt_stamp_ts),
+      .mrt_stamp         (mrt_stamp),
+      .mrt_age_ts        (mrt_age_ts),
+      .mrt_age_entry_ts  (mrt_age_entry_ts),
+      .mrt_age           (mrt_age),
+      .mrt_check_age     (mrt_check_age),
+      .mrt_check_dwell   (mrt_check_dwell),
+      .mrt_check_mode    (mrt_check_mode),
+      .mrt_check_eligible(mrt_check_eligible),
+      .mrt_new_stored    (mrt_new_stored),
+      .mrt_new_occupied  (mrt_new_occupied),
+      .mrt_new_stamp     (mrt_new_stamp),
+      .mrt_new_clear_from(mrt_new_clear_from),
+      .mrt_new_epoch     (mrt_new_epoch),
+      .mrt_new_aligned   (mrt_new_aligned),
+      .prime_valid       (prime_valid),
+      .prime_event       (prime_event),
+      .stage_valid       (lookup_stage_valid),
+      .stage_book        (lookup_stage_book),
+      .stage_instrument  (lookup_stage_instrument),
+      .stage_directory   (lookup_stage_directory),
+      .stage_set0        (lookup_stage_set0),
+      .stage_set1        (lookup_stage_set1),
+      .stage_lane        (lookup_stage_lane),
+      .stage_cam         (lookup_stage_cam),
+      .decided_valid     (decided_valid),
+      .decided_event     (decided_event)
+  );
+
+  amp_mrt u_mrt (
+      .stamp_ts      (mrt_stamp_ts),
+      .bucket_shift  (bucket_shift),
+      .stamp         (mrt_stamp),
+      .age_ts        (mrt_age_ts),
+      .age_entry_ts  (mrt_age_entry_ts),
+      .age           (mrt_age),
+      .check_age     (mrt_check_age),
+      .check_dwell   (mrt_check_dwell),
+      .check_mode    (mrt_check_mode),
+      .check_eligible(mrt_check_eligible),
+      .new_stored    (mrt_new_stored),
+      .new_occupied  (mrt_new_occupied),
+      .new_stamp     (mrt_new_stamp),
+      .new_clear_from(mrt_new_clear_from),
+      .new_epoch     (mrt_new_epoch),
+      .new_aligned   (mrt_new_aligned),
+      .old_stored    (mrt_old_stored),
+      .old_occupied  (mrt_old_occupied),
+      .old_stamp     (mrt_old_stamp),
+      .old_clear_from(mrt_old_clear_from),
+      .old_epoch     (mrt_old_epoch),
+      .old_aligned   (mrt_old_aligned),
+      .wheel_empty   (wheel_empty)
+  );
+
+  amp_core_stage_update u_update (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .advance           (advance),
+      .decided_valid     (decided_valid),
+      .decided_event     (decided_event),
+      .fill_go           (fill_go),
+      .fill_start        (fill_start),
+      .fill_done         (fill_done),
+      .fill_result       (fill_result),
+      .ptr_rdata         (ptr_rdata),
+      .ptr_rd_occupied   (ptr_rd_occupied),
+      .agg_rdata         (agg_rdata),
+      .mrt_rdata         (mrt_rdata),
+      .mrt_old_stored    (mrt_old_stored),
+      .mrt_old_occupied  (mrt_old_occupied),
+      .mrt_old_stamp     (mrt_old_stamp),
+      .mrt_old_clear_from(mrt_old_clear_from),
+      .mrt_old_epoch     (mrt_old_epoch),
+      .mrt_old_aligned   (mrt_old_aligned),
+      .level_wr_en       (update_level_wr_en),
+      .level_wr_addr     (update_level_wr_addr),
+      .ptr_wdata         (update_ptr_wdata),
+      .agg_wdata         (update_agg_wdata),
+      .mrt_wdata         (update_mrt_wdata),
+      .level_wr_event    (update_level_wr_event),
+      .rec_wr_en         (update_rec_wr_en),
+      .rec_wr_addr       (update_rec_wr_addr),
+      .rec_wdata         (update_rec_wdata),
+      .qty_wr_en         (update_qty_wr_en),
+      .qty_wr_addr       (update_qty_wr_addr),
+      .qty_wdata         (update_qty_wdata),
+      .lnext_wr_en       (update_lnext_wr_en),
+      .lnext_wr_addr     (update_lnext_wr_addr),
+      .lnext_wdata       (update_lnext_wdata),
+      .lprev_wr_en       (update_lprev_wr_en),
+      .lprev_wr_addr     (update_lprev_wr_addr),
+      .lprev_wdata       (update_lprev_wdata),
+      .alloc_handle      (alloc_handle),
+      .alloc_take        (alloc_take),
+      .dir_req_valid     (update_dir_valid),
+      .dir_req           (update_dir_req),
+      .sess_push         (update_sess_push),
+      .sess_push_req     (update_sess_req),
+      .free_push         (update_free_push),
+      .free_push_handle  (update_free_handle),
+      .occ_push          (update_occ_push),
+      .occ_push_req      (update_occ_req),
+      .item_valid        (update_item_valid),
+      .item              (update_item),
+      .count_event_done  (count_event_done),
+      .count_reject      (count_reject),
+      .count_reason      (count_reason),
+      .stage_valid       (update_stage_valid),
+      .stage_book        (update_stage_book),
+      .stage_instrument  (update_stage_instrument)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FILL LOOP
+  // ---------------------------------------------------------------------------
+  amp_core_fill u_fill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prime_valid      (prime_valid),
+      .prime_event      (prime_event),
+      .go               (fill_go),
+      .start            (fill_start),
+      .done             (fill_done),
+      .result           (fill_result),
+      .active           (fill_active),
+      .level_rd_en      (fill_level_rd_en),
+      .level_rd_addr    (fill_level_rd_addr),
+      .ptr_rdata        (ptr_rdata),
+      .agg_rdata        (agg_rdata),
+      .level_wr_en      (fill_level_wr_en),
+      .level_wr_addr    (fill_level_wr_addr),
+      .ptr_wdata        (fill_ptr_wdata),
+      .agg_wdata        (fill_agg_wdata),
+      .search_valid     (search_valid),
+      .search_req       (search_req),
+      .search_resp_valid(search_resp_valid),
+      .search_resp      (search_resp),
+      .order_rd_en      (fill_order_rd_en),
+      .order_rd_addr    (fill_order_rd_addr),
+      .rec_rdata        (rec_rdata),
+      .qty_rdata        (qty_rdata),
+      .qty_wr_en        (fill_qty_wr_en),
+      .qty_wr_addr      (fill_qty_wr_addr),
+      .qty_wdata        (fill_qty_wdata),
+      .lnext_rd_en      (fill_lnext_rd_en),
+      .lnext_rd_addr    (fill_lnext_rd_addr),
+      .lnext_rdata      (lnext_rdata),
+      .lprev_wr_en      (fill_lprev_wr_en),
+      .lprev_wr_addr    (fill_lprev_wr_addr),
+      .lprev_wdata      (fill_lprev_wdata),
+      .dir_req_valid    (fill_dir_valid),
+      .dir_req          (fill_dir_req),
+      .sess_push        (fill_sess_push),
+      .sess_push_req    (fill_sess_req),
+      .free_push        (fill_free_push),
+      .free_push_handle (fill_free_handle),
+      .occ_push         (fill_occ_push),
+      .occ_push_req     (fill_occ_req),
+      .out_room         (out_room),
+      .sess_room        (sess_room),
+      .free_room        (free_room),
+      .occ_room         (occ_room),
+      .item_valid       (fill_item_valid),
+      .item             (fill_item),
+      .count_fill       (count_fill)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PORT SCHEDULE
+  // ---------------------------------------------------------------------------
+  // The stages own fixed phases of every port and the fill loop uses the
+  // book only while the stages hold its crossing order, so requests never
+  // meet. The bound checker asserts it.
+  always_comb begin
+    dir_req_valid = lookup_dir_valid || update_dir_valid || fill_dir_valid;
+    dir_req = lookup_dir_valid ? lookup_dir_req : update_dir_valid ? update_dir_req : fill_dir_req;
+  end
+
+  // ladder
+  always_comb begin
+    ptr_en = lookup_level_rd_en || update_level_wr_en || fill_level_rd_en || fill_level_wr_en;
+    ptr_we = update_level_wr_en || fill_level_wr_en;
+    ptr_addr  = lookup_level_rd_en ? lookup_level_rd_addr
+              : update_level_wr_en ? update_level_wr_addr
+              : fill_level_wr_en   ? fill_level_wr_addr : fill_level_rd_addr;
+    ptr_wdata = update_level_wr_en ? update_ptr_wdata : fill_ptr_wdata;
+
+    agg_en = ptr_en;
+    agg_we = ptr_we;
+    agg_addr = ptr_addr;
+    agg_wdata = update_level_wr_en ? update_agg_wdata : fill_agg_wdata;
+
+    mrt_en = lookup_level_rd_en || update_level_wr_en;
+    mrt_we = update_level_wr_en;
+    mrt_addr = lookup_level_rd_en ? lookup_level_rd_addr : update_level_wr_addr;
+    mrt_wdata = update_mrt_wdata;
+  end
+
+  // order store
+  always_comb begin
+    rec_en = lookup_order_rd_en || fill_order_rd_en || update_rec_wr_en;
+    rec_we = update_rec_wr_en;
+    rec_addr  = lookup_order_rd_en ? lookup_order_rd_addr
+              : update_rec_wr_en   ? update_rec_wr_addr : fill_order_rd_addr;
+    rec_wdata = update_rec_wdata;
+
+    qty_en = lookup_order_rd_en || fill_order_rd_en || update_qty_wr_en || fill_qty_wr_en;
+    qty_we = update_qty_wr_en || fill_qty_wr_en;
+    qty_addr  = lookup_order_rd_en ? lookup_order_rd_addr
+              : update_qty_wr_en   ? update_qty_wr_addr
+              : fill_qty_wr_en     ? fill_qty_wr_addr : fill_order_rd_addr;
+    qty_wdata = update_qty_wr_en ? update_qty_wdata : fill_qty_wdata;
+
+    lnext_en = lookup_order_rd_en || fill_lnext_rd_en || update_lnext_wr_en;
+    lnext_we = update_lnext_wr_en;
+    lnext_addr  = lookup_order_rd_en ? lookup_order_rd_addr
+                : update_lnext_wr_en ? update_lnext_wr_addr : fill_lnext_rd_addr;
+    lnext_wdata = update_lnext_wdata;
+
+    lprev_en = lookup_order_rd_en || update_lprev_wr_en || fill_lprev_wr_en;
+    lprev_we = update_lprev_wr_en || fill_lprev_wr_en;
+    lprev_addr  = lookup_order_rd_en ? lookup_order_rd_addr
+                : update_lprev_wr_en ? update_lprev_wr_addr : fill_lprev_wr_addr;
+    lprev_wdata = update_lprev_wr_en ? update_lprev_wdata : fill_lprev_wdata;
+  end
+
+  // ---------------------------------------------------------------------------
+  // SESSION, FREE LIST AND OCCUPANCY QUEUES
+  // ---------------------------------------------------------------------------
+  logic sess_in_ready;
+  logic free_in_ready;
+  logic occ_in_ready;
+  logic queues_empty;
+
+  amp_core_queues u_queues (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .update_sess_push(update_sess_push),
+      .update_sess_req (update_sess_req),
+      .fill_sess_push  (fill_sess_push),
+      .fill_sess_req   (fill_sess_req),
+      .update_free_push(update_free_push),
+      .update_free     (update_free_handle),
+      .fill_free_push  (fill_free_push),
+      .fill_free       (fill_free_handle),
+      .update_occ_push (update_occ_push),
+      .update_occ_req  (update_occ_req),
+      .fill_occ_push   (fill_occ_push),
+      .fill_occ_req    (fill_occ_req),
+      .sess_valid      (sess_valid),
+      .sess_ready      (sess_ready),
+      .sess_req        (sess_req),
+      .free_valid      (free_valid),
+      .free_ready      (free_ready),
+      .free_handle     (free_handle),
+      .occ_valid       (occ_valid),
+      .occ_ready       (occ_ready),
+      .occ             (occ),
+      .sess_in_ready   (sess_in_ready),
+      .free_in_ready   (free_in_ready),
+      .occ_in_ready    (occ_in_ready),
+      .sess_room       (sess_room),
+      .free_room       (free_room),
+      .occ_room        (occ_room),
+      .sess_empty      (sess_empty),
+      .free_empty      (free_empty),
+      .issue_empty     (queues_empty),
+      .occ_pending     (occ_pending)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT
+  // ---------------------------------------------------------------------------
+  amp_core_report u_report (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stage_item_valid(update_item_valid),
+      .stage_item      (update_item),
+      .fill_item_valid (fill_item_valid),
+      .fill_item       (fill_item),
+      .out_valid       (out_valid),
+      .out_ready       (out_ready),
+      .out             (out),
+      .push_ready      (report_in_ready),
+      .room            (out_room),
+      .empty           (out_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // STATUS
+  // ---------------------------------------------------------------------------
+  // A crossing order may issue while older events finish stages 7 to 9,
+  // which use no port that its first stages use on the same cycle. Its own
+  // instrument is settled by the scoreboard, other instruments do not matter.
+  assign cross_quiet = lookup_stage_valid == '0 && !update_stage_valid[0] && !fill_active &&
+                       free_empty;
+  assign issue_quiet = stage_count == '0 && !fill_active && queues_empty;
+  assign book_quiet = issue_quiet && sess_empty && sess_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else begin
+      count.event_done <= count_event_done;
+      count.fill       <= count_fill;
+      count.reject     <= count_reject;
+      count.reason     <= count_reject ? count_reason : RSN_NONE;
+    end
+  end
+
+  logic unused_ok;
+
+  assign unused_ok = &{1'b0, barrier_active, out_empty, sess_in_ready, free_in_ready, occ_in_ready};
+
+endmodule

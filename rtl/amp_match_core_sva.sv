@@ -1,0 +1,242 @@
+// Bound checker of the match core: handshakes, the port schedule and the level bitmap invariant.
+`ifndef SYNTHESIS
+module amp_match_core_sva
+  import amp_pkg::*;
+  import amp_core_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      vev_valid,
+    input logic      vev_ready,
+    input vevent_t   vev,
+    input logic      out_valid,
+    input logic      out_ready,
+    input book_out_t out,
+    input logic      advance,
+    input logic      fill_active,
+
+    // port requests of the stages and the fill loop
+    input logic lookup_dir_valid,
+    input logic update_dir_valid,
+    input logic fill_dir_valid,
+    input logic dir_resp_valid,
+    input logic lookup_level_rd_en,
+    input logic update_level_wr_en,
+    input logic fill_level_rd_en,
+    input logic fill_level_wr_en,
+    input logic lookup_order_rd_en,
+    input logic fill_order_rd_en,
+    input logic update_rec_wr_en,
+    input logic update_qty_wr_en,
+    input logic fill_qty_wr_en,
+    input logic fill_lnext_rd_en,
+    input logic update_lnext_wr_en,
+    input logic update_lprev_wr_en,
+    input logic fill_lprev_wr_en,
+    input logic update_item_valid,
+    input logic fill_item_valid,
+    input logic update_sess_push,
+    input logic fill_sess_push,
+    input logic sess_in_ready,
+    input logic update_free_push,
+    input logic fill_free_push,
+    input logic free_in_ready,
+    input logic update_occ_push,
+    input logic fill_occ_push,
+    input logic occ_in_ready,
+    input logic report_in_ready,
+
+    // order and level writes for the bitmap shadow
+    input logic        rec_en,
+    input logic        rec_we,
+    input handle_t     rec_addr,
+    input order_rec_t  rec_wdata,
+    input logic        free_valid,
+    input logic        free_ready,
+    input handle_t     free_handle,
+    input logic        mrt_en,
+    input logic        mrt_we,
+    input level_addr_t mrt_addr,
+    input level_mrt_t  mrt_wdata,
+    input book_ev_t    level_wr_event
+);
+
+  // ---------------------------------------------------------------------------
+  // HANDSHAKES
+  // ---------------------------------------------------------------------------
+  a_vev_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vev_valid && !vev_ready |=> vev_valid && $stable(
+      vev
+  ));
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out
+  ));
+
+  // ---------------------------------------------------------------------------
+  // PORT SCHEDULE
+  // ---------------------------------------------------------------------------
+  a_directory_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lookup_dir_valid, update_dir_valid, fill_dir_valid}
+  ));
+
+  a_directory_response :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_dir_valid |-> ##3 dir_resp_valid);
+
+  a_level_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lookup_level_rd_en, update_level_wr_en, fill_level_rd_en, fill_level_wr_en}
+  ));
+
+  a_record_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lookup_order_rd_en, fill_order_rd_en, update_rec_wr_en}
+  ));
+
+  a_quantity_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lookup_order_rd_en, fill_order_rd_en, update_qty_wr_en, fill_qty_wr_en}
+  ));
+
+  a_next_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lookup_order_rd_en, fill_lnext_rd_en, update_lnext_wr_en}
+  ));
+
+  a_prev_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lookup_order_rd_en, update_lprev_wr_en, fill_lprev_wr_en}
+  ));
+
+  a_item_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(update_item_valid && fill_item_valid));
+
+  a_freeze_only_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !advance |-> fill_active);
+
+  // ---------------------------------------------------------------------------
+  // QUEUES
+  // ---------------------------------------------------------------------------
+  // Issue reserves room for every event in flight, so no push ever waits.
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (update_item_valid || fill_item_valid) |-> report_in_ready);
+
+  a_session_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (update_sess_push || fill_sess_push) |-> sess_in_ready && !(update_sess_push && fill_sess_push));
+
+  a_free_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (update_free_push || fill_free_push) |-> free_in_ready && !(update_free_push && fill_free_push));
+
+  a_occupancy_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (update_occ_push || fill_occ_push) |-> occ_in_ready && !(update_occ_push && fill_occ_push));
+
+  // ---------------------------------------------------------------------------
+  // LEVEL BITMAP
+  // ---------------------------------------------------------------------------
+  // A shadow keeps the entry time and level of every order from its record
+  // writes. When a level is written with a clear bitmap, every order still on
+  // it must be eligible at the time of the writing event.
+  ts_t         shadow_entry_ts[NumOrders];
+  level_addr_t shadow_level   [NumOrders];
+  logic        shadow_live    [NumOrders];
+  book_ev_t    writer;
+
+  assign writer = level_wr_event;
+
+  logic unused_fields;
+
+  assign unused_fields = ^{rec_wdata, mrt_wdata, writer};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < NumOrders; h++) begin
+        shadow_live[h] <= 1'b0;
+      end
+    end else begin
+      if (mrt_en && mrt_we && mrt_wdata.bitmap == '0 && writer.vev.cfg.mrt_mode != MRT_OFF) begin
+        for (int h = 0; h < NumOrders; h++) begin
+          if (shadow_live[h] && shadow_level[h] == mrt_addr &&
+              writer.vev.ev.ts - shadow_entry_ts[h] < ts_t'(writer.vev.cfg.dwell)) begin
+            $error("level %0h written with a clear bitmap at %0d holds handle %0d entered at %0d",
+                   mrt_addr, writer.vev.ev.ts, h, shadow_entry_ts[h]);
+          end
+        end
+      end
+      if (free_valid && free_ready) begin
+        shadow_live[free_handle] <= 1'b0;
+      end
+      if (rec_en && rec_we) begin
+        shadow_live[rec_addr] <= 1'b1;
+        shadow_entry_ts[rec_addr] <= rec_wdata.entry_ts;
+        shadow_level[rec_addr] <= level_address(
+            rec_wdata.instrument, rec_wdata.side, rec_wdata.level
+        );
+      end
+    end
+  end
+
+endmodule
+
+bind amp_match_core amp_match_core_sva u_amp_match_core_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .vev_valid         (vev_valid),
+    .vev_ready         (vev_ready),
+    .vev               (vev),
+    .out_valid         (out_valid),
+    .out_ready         (out_ready),
+    .out               (out),
+    .advance           (advance),
+    .fill_active       (fill_active),
+    .lookup_dir_valid  (lookup_dir_valid),
+    .update_dir_valid  (update_dir_valid),
+    .fill_dir_valid    (fill_dir_valid),
+    .dir_resp_valid    (dir_resp_valid),
+    .lookup_level_rd_en(lookup_level_rd_en),
+    .update_level_wr_en(update_level_wr_en),
+    .fill_level_rd_en  (fill_level_rd_en),
+    .fill_level_wr_en  (fill_level_wr_en),
+    .lookup_order_rd_en(lookup_order_rd_en),
+    .fill_order_rd_en  (fill_order_rd_en),
+    .update_rec_wr_en  (update_rec_wr_en),
+    .update_qty_wr_en  (update_qty_wr_en),
+    .fill_qty_wr_en    (fill_qty_wr_en),
+    .fill_lnext_rd_en  (fill_lnext_rd_en),
+    .update_lnext_wr_en(update_lnext_wr_en),
+    .update_lprev_wr_en(update_lprev_wr_en),
+    .fill_lprev_wr_en  (fill_lprev_wr_en),
+    .update_item_valid (update_item_valid),
+    .fill_item_valid   (fill_item_valid),
+    .update_sess_push  (update_sess_push),
+    .fill_sess_push    (fill_sess_push),
+    .sess_in_ready     (sess_in_ready),
+    .update_free_push  (update_free_push),
+    .fill_free_push    (fill_free_push),
+    .free_in_ready     (free_in_ready),
+    .update_occ_push   (update_occ_push),
+    .fill_occ_push     (fill_occ_push),
+    .occ_in_ready      (occ_in_ready),
+    .report_in_ready   (report_in_ready),
+    .rec_en            (rec_en),
+    .rec_we            (rec_we),
+    .rec_addr          (rec_addr),
+    .rec_wdata         (rec_wdata),
+    .free_valid        (free_valid),
+    .free_ready        (free_ready),
+    .free_handle       (free_handle),
+    .mrt_en            (mrt_en),
+    .mrt_we            (mrt_we),
+    .mrt_addr          (mrt_addr),
+    .mrt_wdata         (mrt_wdata),
+    .level_wr_event    (update_level_wr_event)
+);
+`endif
