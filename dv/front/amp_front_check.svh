@@ -8,10 +8,12 @@ int unsigned     errors = 0;
 longint unsigned cycle = 0;
 string           first_error;
 
+// Errors are printed and counted here and raised once at the end, because Verilator
+// stops at the first $error and would leave no verdict line.
 function automatic void fail(input string message);
   errors++;
   if (errors == 1) first_error = message;
-  if (errors <= 20) $error("%0d: %s", cycle, message);
+  if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
 endfunction
 
 always @(posedge clk) cycle <= cycle + 1;

@@ -187,24 +187,27 @@ module amp_order_directory_tb;
     end
   endfunction
 
+  // Requests change by blocking assignment at the falling edge and are sampled at the rising
+  // edge. The drivers use no nonblocking assignments, because a task that makes two of them to one
+  // signal in one time step loses the later one in Verilator 5.052.
   task automatic idle_cycle();
-    req_valid <= 1'b0;
-    req <= dir_req_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
-    @(posedge clk);
+    req_valid = 1'b0;
+    req = dir_req_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    @(negedge clk);
   endtask
 
   // one request in the next cycle
   task automatic issue(input dir_op_e op, input dir_key_t key, input bit for_add = 1'b0,
                        input dir_loc_t loc = '0, input handle_t handle = '0);
     pending_t item;
-    req_valid <= 1'b1;
-    req.op <= op;
-    req.for_add <= for_add;
-    req.key <= key;
-    req.set0 <= hash0(key);
-    req.set1 <= hash1(key);
-    req.loc <= loc;
-    req.handle <= handle;
+    req_valid = 1'b1;
+    req.op = op;
+    req.for_add = for_add;
+    req.key = key;
+    req.set0 = hash0(key);
+    req.set1 = hash1(key);
+    req.loc = loc;
+    req.handle = handle;
     case (op)
       DIR_LOOKUP: begin
         item.key = key;
@@ -217,12 +220,13 @@ module amp_order_directory_tb;
       DIR_RELEASE: model_reserved[key_lane(key)] = 1'b0;
       default: ;
     endcase
-    @(posedge clk);
-    req_valid <= 1'b0;
+    @(negedge clk);
+    req_valid = 1'b0;
   endtask
 
   task automatic wait_responses();
-    while (pending.size() != 0) @(posedge clk);
+    req_valid = 1'b0;
+    while (pending.size() != 0) @(negedge clk);
   endtask
 
   // an add as the match core does it: lookup, then insert at the chosen place or release
@@ -325,16 +329,16 @@ module amp_order_directory_tb;
   // TESTS
   // ---------------------------------------------------------------------------
   task automatic reset_all();
-    rst_n <= 1'b0;
-    req_valid <= 1'b0;
-    req <= '0;
+    rst_n = 1'b0;
+    req_valid = 1'b0;
+    req = '0;
     pending.delete();
     lookup_cycles.delete();
     model_reset();
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    while (!sweep_done) @(posedge clk);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    while (!sweep_done) @(negedge clk);
   endtask
 
   task automatic test_random();
@@ -534,7 +538,7 @@ module amp_order_directory_tb;
     fork
       test_random();
       begin
-        repeat (5000 + $urandom_range(5000)) @(posedge clk);
+        repeat (5000 + $urandom_range(5000)) @(negedge clk);
       end
     join_any
     disable fork;
