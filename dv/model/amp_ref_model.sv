@@ -27,7 +27,7 @@ package amp_ref_model_pkg;
     int unsigned      filled;
     int unsigned      match_id;
     int unsigned      aux;
-    bit               ts_loose;  // expected only: ts is a lower bound
+    bit               ts_loose;    // expected only: ts is a lower bound
   } rpt_rec_t;
 
   // decoded market-data message
@@ -95,11 +95,10 @@ package amp_ref_model_pkg;
   // ---------------------------------------------------------------------------
   // MESSAGE ENCODING
   // ---------------------------------------------------------------------------
-  function automatic msg_fields_t msg_fields(input msg_type_e kind, input int order_type,
-                                             input int side, input int instrument,
-                                             input int session, input longint unsigned ts,
-                                             input longint unsigned coid, input int price,
-                                             input int unsigned qty);
+  function automatic msg_fields_t msg_fields(
+      input msg_type_e kind, input int order_type, input int side, input int instrument,
+      input int session, input longint unsigned ts, input longint unsigned coid, input int price,
+      input int unsigned qty);
     msg_fields_t fields;
     fields.kind = byte'(kind);
     fields.order_type = byte'(order_type);
@@ -220,18 +219,45 @@ package amp_ref_model_pkg;
   endfunction
 
   function automatic string rpt_string(input rpt_rec_t rec);
-    return $sformatf({"type=%0d reason=%0d side=%0d otype=%0d instr=%0d lane=%0d sess=%0d ",
-                      "sseq=%0d eseq=%0d ts=%0d coid=%0h price=%0d qty=%0d leaves=%0d ",
-                      "filled=%0d match=%0d aux=%08h"}, rec.rtype, rec.reason, rec.side,
-                     rec.order_type, rec.instrument, rec.lane, rec.session, rec.stream_seq,
-                     rec.event_seq, rec.ts, rec.coid, int'(rec.price), rec.qty, rec.leaves,
-                     rec.filled, rec.match_id, rec.aux);
+    return $sformatf(
+        {
+          "type=%0d reason=%0d side=%0d otype=%0d instr=%0d lane=%0d sess=%0d ",
+          "sseq=%0d eseq=%0d ts=%0d coid=%0h price=%0d qty=%0d leaves=%0d ",
+          "filled=%0d match=%0d aux=%08h"
+        },
+        rec.rtype,
+        rec.reason,
+        rec.side,
+        rec.order_type,
+        rec.instrument,
+        rec.lane,
+        rec.session,
+        rec.stream_seq,
+        rec.event_seq,
+        rec.ts,
+        rec.coid,
+        int'(rec.price),
+        rec.qty,
+        rec.leaves,
+        rec.filled,
+        rec.match_id,
+        rec.aux
+    );
   endfunction
 
   function automatic string md_string(input md_rec_t rec);
-    return $sformatf("type=%0d side=%0d instr=%0d state=%0d sseq=%0d eseq=%0d price=%0d qty=%0d count=%0d",
-                     rec.mtype, rec.side, rec.instrument, rec.state, rec.stream_seq,
-                     rec.event_seq, int'(rec.price), rec.qty, rec.count);
+    return $sformatf(
+        "type=%0d side=%0d instr=%0d state=%0d sseq=%0d eseq=%0d price=%0d qty=%0d count=%0d",
+        rec.mtype,
+        rec.side,
+        rec.instrument,
+        rec.state,
+        rec.stream_seq,
+        rec.event_seq,
+        int'(rec.price),
+        rec.qty,
+        rec.count
+    );
   endfunction
 
   // Compare a report with its expectation, leaving out the stream number when asked.
@@ -281,7 +307,7 @@ package amp_ref_model_pkg;
   // because they start from zero, so a GF(2) solve gives one ID and the null space of the
   // coid bits gives as many more as a test needs.
   function automatic coid_t coid_for_sets(input int lane, input int session, input int set0,
-                                         input int set1, input int index);
+                                          input int set1, input int index);
     localparam int Bits = 2 * DirSetWidth;
     logic [Bits-1:0] pivot_vector[Bits];
     coid_t pivot_mask[Bits];
@@ -305,7 +331,7 @@ package amp_ref_model_pkg;
       for (int b = Bits - 1; b >= 0; b--) begin
         if (vector[b] && pivot_valid[b]) begin
           vector = vector ^ pivot_vector[b];
-          mask = mask ^ pivot_mask[b];
+          mask   = mask ^ pivot_mask[b];
         end
       end
       if (vector == '0) null_space.push_back(mask);
@@ -313,8 +339,8 @@ package amp_ref_model_pkg;
         for (int b = Bits - 1; b >= 0; b--) begin
           if (vector[b]) begin
             pivot_vector[b] = vector;
-            pivot_mask[b] = mask;
-            pivot_valid[b] = 1;
+            pivot_mask[b]   = mask;
+            pivot_valid[b]  = 1;
             break;
           end
         end
@@ -325,12 +351,12 @@ package amp_ref_model_pkg;
     for (int b = Bits - 1; b >= 0; b--) begin
       if (target[b]) begin
         if (!pivot_valid[b]) $fatal(1, "coid_for_sets: no solution");
-        target = target ^ pivot_vector[b];
+        target   = target ^ pivot_vector[b];
         solution = solution ^ pivot_mask[b];
       end
     end
     for (int n = 0; n < null_space.size() && n < 32; n++)
-      if (index[n]) solution = solution ^ null_space[n];
+    if (index[n]) solution = solution ^ null_space[n];
     return solution;
   endfunction
 
@@ -372,51 +398,54 @@ package amp_ref_model_pkg;
   // MODEL
   // ---------------------------------------------------------------------------
   class amp_ref_model;
-    bit              verbose;
+    bit verbose;
 
     // expected streams
-    rpt_rec_t        exp_rpt[$];
-    md_rec_t         exp_md[$];
-    rpt_rec_t        exp_lane_rej[NumLanes][$];
+    rpt_rec_t exp_rpt[$];
+    md_rec_t exp_md[$];
+    rpt_rec_t exp_lane_rej[NumLanes][$];
 
     // released events, for tests that look at the ordered stream
-    event_t          released[$];
+    event_t released[$];
 
     // lane checker state
     longint unsigned skew_bound;
     longint unsigned lane_last_ts[NumLanes];
-    bit              lane_session_enable[int];
-    int              lane_session_account[int];
+    bit lane_session_enable[int];
+    int lane_session_account[int];
 
     // sequencer state
-    lane_msg_t       lane_queue[NumLanes][$];
+    lane_msg_t lane_queue[NumLanes][$];
     longint unsigned watermark[NumLanes];
-    int              rank_base;
+    int rank_base;
     longint unsigned seq_next;
     longint unsigned last_released_ts;
 
     // engine state
-    instr_entry_t    live[NumInstruments];
-    instr_cfg_t      shadow[NumInstruments];
-    bit              session_open[int];
-    int              bucket_shift;
+    instr_entry_t live[NumInstruments];
+    instr_cfg_t shadow[NumInstruments];
+    bit session_open[int];
+    int bucket_shift;
     longint unsigned match_id;
     longint unsigned rpt_seq;
     longint unsigned md_seq;
-    amp_order        orders[int];
-    amp_level        levels[int];
+    amp_order orders[int];
+    amp_level levels[int];
     bit [NumLevels-1:0] occupied[NumInstruments*2];  // per instrument and side
-    amp_order        directory[string];
-    bit              way_used[int];
-    bit              cam_used[NumLanes];
-    int              next_handle;
+    amp_order directory[string];
+    bit way_used[int];
+    bit cam_used[NumLanes];
+    int next_handle;
 
     // counters
     longint unsigned events_done;
     longint unsigned fills_done;
     longint unsigned lane_accepts[NumLanes];
     longint unsigned lane_rejects[NumLanes];
-    longint unsigned reason_count[int];
+    longint unsigned reason_count[int];  // every reject and cancel reason given
+    longint unsigned reject_count[int];  // lane, late and engine rejects only
+    int last_commit_status;
+    int last_commit_instrument;
 
     function new();
       verbose = 0;
@@ -459,8 +488,11 @@ package amp_ref_model_pkg;
       way_used.delete();
       next_handle = 0;
       events_done = 0;
-      fills_done = 0;
+      fills_done  = 0;
       reason_count.delete();
+      reject_count.delete();
+      last_commit_status = 0;
+      last_commit_instrument = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -471,7 +503,7 @@ package amp_ref_model_pkg;
     endfunction
 
     function void write_lane_session(int lane, int session, bit enable, int account);
-      lane_session_enable[lane*1024+session] = enable;
+      lane_session_enable[lane*1024+session]  = enable;
       lane_session_account[lane*1024+session] = account;
     endfunction
 
@@ -495,7 +527,7 @@ package amp_ref_model_pkg;
       foreach (data[i]) data[i] = 0;
       beat_count = beats.size();
       for (int k = 0; k < beat_count && k < MessageBeats; k++)
-        for (int j = 0; j < 8; j++) data[8*k+j] = beats[k][8*j+:8];
+      for (int j = 0; j < 8; j++) data[8*k+j] = beats[k][8*j+:8];
 
       kind = data[MsgOffType];
       ts = get_le(data, MsgOffTimestamp, 8);
@@ -506,8 +538,9 @@ package amp_ref_model_pkg;
       else if (kind < 1 || kind > 5) reason = RSN_TYPE;
       else if (reserved_set(data)) reason = RSN_RESERVED;
       else if (field_bad(data)) reason = RSN_FIELD;
-      else if (kind != MSG_HEARTBEAT &&
-               !session_enabled(lane, int'(get_le(data, MsgOffSession, 2))))
+      else if (kind != MSG_HEARTBEAT && !session_enabled(
+              lane, int'(get_le(data, MsgOffSession, 2))
+          ))
         reason = RSN_SESSION;
       else if (ts <= lane_last_ts[lane]) reason = RSN_TS_REGRESSION;
       else if (ts > tod && ts - tod > skew_bound) reason = RSN_TS_FUTURE;
@@ -529,6 +562,7 @@ package amp_ref_model_pkg;
         exp_lane_rej[lane].push_back(result.reject);
         lane_rejects[lane]++;
         count_reason(reason);
+        count_reject(reason);
         if (verbose) $display("model: lane %0d reject %s", lane, reason.name());
         return result;
       end
@@ -604,6 +638,11 @@ package amp_ref_model_pkg;
       reason_count[reason]++;
     endfunction
 
+    function void count_reject(int reason);
+      if (!reject_count.exists(reason)) reject_count[reason] = 0;
+      reject_count[reason]++;
+    endfunction
+
     // -------------------------------------------------------------------------
     // SEQUENCING
     // -------------------------------------------------------------------------
@@ -621,7 +660,7 @@ package amp_ref_model_pkg;
         end
         if (!found) return;
         for (int l = 0; l < NumLanes; l++)
-          if (lane_queue[l].size() == 0 && watermark[l] < candidate_ts) return;
+        if (lane_queue[l].size() == 0 && watermark[l] < candidate_ts) return;
         for (int r = 0; r < NumLanes; r++) begin
           int l = (rank_base + r) % NumLanes;
           if (lane_queue[l].size() != 0 && lane_queue[l][0].ts == candidate_ts) group.push_back(l);
@@ -676,8 +715,15 @@ package amp_ref_model_pkg;
     function void engine_event(event_t ev, bit ts_loose);
       events_done++;
       if (verbose)
-        $display("model: event seq=%0d ts=%0d kind=%0d lane=%0d msg=%0d coid=%0h", ev.seq, ev.ts,
-                 ev.kind, ev.lane, ev.msg.kind, ev.msg.coid);
+        $display(
+            "model: event seq=%0d ts=%0d kind=%0d lane=%0d msg=%0d coid=%0h",
+            ev.seq,
+            ev.ts,
+            ev.kind,
+            ev.lane,
+            ev.msg.kind,
+            ev.msg.coid
+        );
       case (ev.kind)
         EV_MESSAGE: begin
           case (ev.msg.kind)
@@ -689,7 +735,7 @@ package amp_ref_model_pkg;
           endcase
         end
         EV_ADMIN: do_admin(ev, ts_loose);
-        default: ;
+        default:  ;
       endcase
     endfunction
 
@@ -779,7 +825,7 @@ package amp_ref_model_pkg;
       int set = bank ? set1 : set0;
       if (used0 < DirWays || used1 < DirWays) begin
         for (int w = 0; w < DirWays; w++)
-          if (!way_used.exists(way_slot(bank, set, w))) return way_slot(bank, set, w);
+        if (!way_used.exists(way_slot(bank, set, w))) return way_slot(bank, set, w);
       end
       if (!cam_used[lane]) return -1 - lane;
       return -100;
@@ -863,7 +909,8 @@ package amp_ref_model_pkg;
     function void reject_event(event_t ev, int reason);
       rpt_rec_t rec = event_report(ev, RPT_REJECT, reason);
       rec.price = ev.msg.price;
-      rec.qty = ev.msg.qty;
+      rec.qty   = ev.msg.qty;
+      count_reject(reason);
       push_report(rec);
     endfunction
 
@@ -887,7 +934,7 @@ package amp_ref_model_pkg;
     endfunction
 
     function void level_md(event_t ev, int instrument, int side, int level);
-      md_rec_t rec = '{default: 0};
+      md_rec_t  rec = '{default: 0};
       amp_level entry = level_of(instrument, side, level);
       rec.mtype = MD_LEVEL;
       rec.side = byte'(side);
@@ -1024,8 +1071,9 @@ package amp_ref_model_pkg;
       order.level = limit_level;
       push_report(order_report(ev, order, RPT_ACK_NEW, 0));
 
-      if (ev.msg.order_type == ORD_FOK &&
-          crossing_volume(instrument, order.side, limit_level) < order.qty) begin
+      if (ev.msg.order_type == ORD_FOK && crossing_volume(
+              instrument, order.side, limit_level
+          ) < order.qty) begin
         rec = order_report(ev, order, RPT_CANCELLED, RSN_FOK_KILL);
         rec.qty = order.qty;
         rec.leaves = 0;
@@ -1041,9 +1089,13 @@ package amp_ref_model_pkg;
         rest_order(order);
         level_md(ev, instrument, order.side, order.level);
       end else begin
-        rec = order_report(ev, order, RPT_CANCELLED,
-                           (ev.msg.order_type == ORD_MARKET) ? RSN_MARKET_REMAIN :
-                           (ev.msg.order_type == ORD_FOK) ? RSN_FOK_KILL : RSN_IOC_REMAINDER);
+        rec = order_report(
+            ev,
+            order,
+            RPT_CANCELLED,
+            (ev.msg.order_type == ORD_MARKET) ? RSN_MARKET_REMAIN :
+                           (ev.msg.order_type == ORD_FOK) ? RSN_FOK_KILL : RSN_IOC_REMAINDER
+        );
         rec.qty = order.leaves();
         rec.leaves = 0;
         push_report(rec);
@@ -1159,10 +1211,10 @@ package amp_ref_model_pkg;
       if (span < 0 || span % longint'(next.tick) != 0) return CMT_BAD_BAND;
       if (span / longint'(next.tick) > MaxLevelSpan) return CMT_BAND_TOO_WIDE;
       if (longint'(next.dwell) > (longint'(15) << bucket_shift)) return CMT_DWELL_TOO_LONG;
-      if (!instrument_empty(instrument) &&
-          (next.tick != live[instrument].cfg.tick ||
-           next.band_low != live[instrument].cfg.band_low ||
-           next.band_high != live[instrument].cfg.band_high))
+      if (!instrument_empty(
+              instrument
+          ) && (next.tick != live[instrument].cfg.tick || next.band_low !=
+                live[instrument].cfg.band_low || next.band_high != live[instrument].cfg.band_high))
         return CMT_BOOK_NOT_EMPTY;
       return CMT_OK;
     endfunction
@@ -1171,7 +1223,7 @@ package amp_ref_model_pkg;
       if (shift < 6 || shift > 20) return CMT_BAD_SHIFT;
       if (orders.num() != 0) return CMT_BOOK_NOT_EMPTY;
       for (int i = 0; i < NumInstruments; i++)
-        if (longint'(live[i].cfg.dwell) > (longint'(15) << shift)) return CMT_DWELL_TOO_LONG;
+      if (longint'(live[i].cfg.dwell) > (longint'(15) << shift)) return CMT_DWELL_TOO_LONG;
       return CMT_OK;
     endfunction
 
@@ -1197,6 +1249,8 @@ package amp_ref_model_pkg;
         ADM_COMMIT: begin
           status = commit_status(cmd.instrument);
           if (status == CMT_OK) live[cmd.instrument].cfg = shadow[cmd.instrument];
+          last_commit_status = status;
+          last_commit_instrument = cmd.instrument;
         end
         ADM_SESSION_UP: session_open[session_key(cmd.lane, cmd.session)] = 1;
         ADM_SESSION_DOWN: session_open[session_key(cmd.lane, cmd.session)] = 0;

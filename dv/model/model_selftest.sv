@@ -94,8 +94,11 @@ module amp_model_selftest;
     expected.filled = filled;
     expected.match_id = match_id;
     diff = rpt_diff(expected, seen, 1, 0);
-    if (diff != "") fail($sformatf("%s:%s\n  expected %s\n  model    %s", label, diff,
-                                   rpt_string(expected), rpt_string(seen)));
+    if (diff != "")
+      fail(
+          $sformatf(
+          "%s:%s\n  expected %s\n  model    %s", label, diff, rpt_string(expected), rpt_string(seen)
+          ));
   endfunction
 
   function automatic void expect_admin(int op, int status, int instrument, string label);
@@ -117,7 +120,7 @@ module amp_model_selftest;
                                     int count, string label);
     md_rec_t seen;
     md_rec_t expected = '{default: 0};
-    string diff;
+    string   diff;
     if (model.exp_md.size() == 0) begin
       fail($sformatf("%s: no market data", label));
       return;
@@ -133,8 +136,10 @@ module amp_model_selftest;
     expected.qty = qty;
     expected.count = count;
     diff = md_diff(expected, seen);
-    if (diff != "") fail($sformatf("%s:%s\n  expected %s\n  model    %s", label, diff,
-                                   md_string(expected), md_string(seen)));
+    if (diff != "")
+      fail($sformatf(
+           "%s:%s\n  expected %s\n  model    %s", label, diff, md_string(expected), md_string(seen)
+           ));
   endfunction
 
   function automatic void expect_quiet(string label);
@@ -143,8 +148,8 @@ module amp_model_selftest;
     if (model.exp_md.size() != 0)
       fail($sformatf("%s: extra market data %s", label, md_string(model.exp_md[0])));
     for (int l = 0; l < NumLanes; l++)
-      if (model.exp_lane_rej[l].size() != 0)
-        fail($sformatf("%s: extra lane reject on lane %0d", label, l));
+    if (model.exp_lane_rej[l].size() != 0)
+      fail($sformatf("%s: extra lane reject on lane %0d", label, l));
   endfunction
 
   function automatic void expect_lane_reject(int lane, int reason, string label);
@@ -153,8 +158,12 @@ module amp_model_selftest;
       return;
     end
     if (model.exp_lane_rej[lane][0].reason != reason)
-      fail($sformatf("%s: lane reject reason %0d, expected %0d", label,
-                     model.exp_lane_rej[lane][0].reason, reason));
+      fail($sformatf(
+           "%s: lane reject reason %0d, expected %0d",
+           label,
+           model.exp_lane_rej[lane][0].reason,
+           reason
+           ));
     void'(model.exp_lane_rej[lane].pop_front());
   endfunction
 
@@ -193,14 +202,20 @@ module amp_model_selftest;
     if (data[MsgOffTimestamp] != 8'hE8 || data[MsgOffTimestamp+1] != 8'h03) fail("ts bytes");
 
     key = dir_key(3'd3, 10'd17, 64'h0123_4567_89AB_CDEF);
-    if (dir_hash(key, DirHashPoly0) != dir_set_t'(32'h1BF2) ||
-        dir_hash(key, DirHashPoly1) != dir_set_t'(32'h1653))
+    if (dir_hash(
+            key, DirHashPoly0
+        ) != dir_set_t'(32'h1BF2) || dir_hash(
+            key, DirHashPoly1
+        ) != dir_set_t'(32'h1653))
       fail("directory hash");
     for (int n = 0; n < 3; n++) begin
       coid = coid_for_sets(5, 9, 100, 200, n);
-      key = dir_key(3'd5, 10'd9, coid);
-      if (dir_hash(key, DirHashPoly0) != dir_set_t'(100) ||
-          dir_hash(key, DirHashPoly1) != dir_set_t'(200))
+      key  = dir_key(3'd5, 10'd9, coid);
+      if (dir_hash(
+              key, DirHashPoly0
+          ) != dir_set_t'(100) || dir_hash(
+              key, DirHashPoly1
+          ) != dir_set_t'(200))
         fail($sformatf("coid_for_sets %0d", n));
     end
 
@@ -249,7 +264,7 @@ module amp_model_selftest;
     // truncated after two beats: type, session and ts present, coid zero
     msg_encode(msg_fields(MSG_NEW, 0, 0, 3, 7, 150, 'h66, 10, 5), data);
     bytes_to_beats(data, beats);
-    beats = beats[0:1];
+    beats  = beats[0:1];
     result = model.lane_frame(2, beats, 200);
     if (result.reason != RSN_TRUNCATED || result.reject.ts != 150 || result.reject.coid != 0 ||
         result.reject.order_type != MSG_NEW || result.reject.session != 7 ||
@@ -338,7 +353,8 @@ module amp_model_selftest;
     bytes_to_beats(data, beats);
     if (!model.lane_frame(2, beats, 900).accepted) fail("mass cancel fields");
 
-    if (model.exp_lane_rej[2].size() != 18) fail($sformatf("lane rejects %0d", model.exp_lane_rej[2].size()));
+    if (model.exp_lane_rej[2].size() != 18)
+      fail($sformatf("lane rejects %0d", model.exp_lane_rej[2].size()));
     if (model.lane_accepts[2] != 4) fail("lane accepts");
   endtask
 
@@ -357,20 +373,19 @@ module amp_model_selftest;
     end
     send(5, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 250, 9, 0, 0));
     if (model.released.size() != 0) fail("released before the watermarks pass");
-    for (int l = 2; l < NumLanes; l++)
-      send(l, msg_fields(MSG_HEARTBEAT, 0, 0, 0, 0, 300, 0, 0, 0));
+    for (int l = 2; l < NumLanes; l++) send(l, msg_fields(MSG_HEARTBEAT, 0, 0, 0, 0, 300, 0, 0, 0));
     expected_lanes = '{0, 1, 1, 0, 5, 0, 1};
     foreach (model.released[i]) order_lanes.push_back(model.released[i].lane);
     if (order_lanes != expected_lanes) fail($sformatf("two-lane ties %p", order_lanes));
     if (model.rank_base != 1) fail($sformatf("base after two-lane ties %0d", model.rank_base));
-    foreach (model.released[i])
-      if (model.released[i].seq != i + 1) fail("sequence numbers");
+    foreach (model.released[i]) if (model.released[i].seq != i + 1) fail("sequence numbers");
 
     // eight-lane ties: base 1, then 2, then 3
     model.released.delete();
     order_lanes.delete();
     for (int t = 4; t <= 6; t++)
-      for (int l = 0; l < NumLanes; l++) send(l, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 100 * t, t, 0, 0));
+      for (int l = 0; l < NumLanes; l++)
+        send(l, msg_fields(MSG_CANCEL, 0, 0, 0, 0, 100 * t, t, 0, 0));
     expected_lanes = '{1, 2, 3, 4, 5, 6, 7, 0, 2, 3, 4, 5, 6, 7, 0, 1, 3, 4, 5, 6, 7, 0, 1, 2};
     foreach (model.released[i]) order_lanes.push_back(model.released[i].lane);
     if (order_lanes != expected_lanes) fail($sformatf("eight-lane ties %p", order_lanes));
@@ -390,7 +405,7 @@ module amp_model_selftest;
     model.set_skew_bound(1000);
     expected_seq = 0;
     expected_rpt = 0;
-    expected_md = 0;
+    expected_md  = 0;
     model.write_lane_session(0, 1, 1, 11);
     model.write_lane_session(1, 2, 1, 22);
     model.write_lane_session(1, 3, 1, 33);
@@ -631,7 +646,7 @@ module amp_model_selftest;
     model.set_skew_bound(1000);
     expected_seq = 0;
     expected_rpt = 0;
-    expected_md = 0;
+    expected_md  = 0;
     model.write_lane_session(3, 4, 1, 1);
     model.write_lane_session(4, 4, 1, 2);
     model.write_shadow(0, config_of(1, 1, 0, 100, 1000, 0, MRT_OFF));
@@ -642,7 +657,7 @@ module amp_model_selftest;
     model.exp_rpt.delete();
     model.exp_md.delete();
     expected_rpt = 4;
-    expected_md = 1;
+    expected_md  = 1;
 
     for (int n = 0; n < 10; n++) begin
       coid_t coid = coid_for_sets(3, 4, set0, set1, n);

@@ -1,0 +1,7 @@
++incdir+dv/top
+-f rtl/amp_full.f
+dv/model/amp_ref_model.sv
+dv/top/amp_tb_pkg.sv
+dv/top/amp_top_if.sv
+dv/top/amp_top_env.sv
+dv/top/amp_top_tb.sv
