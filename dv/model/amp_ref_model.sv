@@ -300,6 +300,23 @@ package amp_ref_model_pkg;
     return diff;
   endfunction
 
+  // instrument settings with the reference price at the band's low end and STP off
+  function automatic instr_cfg_t instrument_config(
+      input int tick, input int unsigned lot, input int band_low, input int band_high,
+      input int unsigned max_qty, input int unsigned dwell, input int mrt_mode);
+    instr_cfg_t cfg = '0;
+    cfg.tick = tick;
+    cfg.lot = lot;
+    cfg.band_low = band_low;
+    cfg.band_high = band_high;
+    cfg.max_qty = max_qty;
+    cfg.ref_price = band_low;
+    cfg.dwell = dwell;
+    cfg.mrt_mode = mrt_mode_e'(mrt_mode);
+    cfg.stp_mode = STP_OFF;
+    return cfg;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // DIRECTORY KEYS
   // ---------------------------------------------------------------------------

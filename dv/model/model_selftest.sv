@@ -167,19 +167,6 @@ module amp_model_selftest;
     void'(model.exp_lane_rej[lane].pop_front());
   endfunction
 
-  function automatic instr_cfg_t config_of(int tick, int unsigned lot, int band_low, int band_high,
-                                           int unsigned max_qty, int unsigned dwell, int mrt_mode);
-    instr_cfg_t cfg = '0;
-    cfg.tick = tick;
-    cfg.lot = lot;
-    cfg.band_low = band_low;
-    cfg.band_high = band_high;
-    cfg.max_qty = max_qty;
-    cfg.ref_price = band_low;
-    cfg.dwell = dwell;
-    cfg.mrt_mode = mrt_mode_e'(mrt_mode);
-    return cfg;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // CASES
@@ -411,7 +398,7 @@ module amp_model_selftest;
     model.write_lane_session(1, 3, 1, 33);
 
     // instrument 0: tick 5, lot 10, band 100 to 200 (levels 0 to 20), max 1000
-    model.write_shadow(0, config_of(5, 10, 100, 200, 1000, 0, MRT_OFF));
+    model.write_shadow(0, instrument_config(5, 10, 100, 200, 1000, 0, MRT_OFF));
     admin(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0);
     expect_admin(ADM_STATE, CMT_BAD_TICK, 0, "state before commit");
     admin(ADM_COMMIT, 0, 0, 0, 0, 0);
@@ -567,31 +554,31 @@ module amp_model_selftest;
     expect_rpt(RPT_REJECT, RSN_STATE, 0, 0, 0, 1, 'h71, 130, 20, 0, 0, 0, "state replace");
 
     // commits: book not empty for a tick change, fine for max_qty and dwell
-    model.write_shadow(0, config_of(10, 10, 100, 200, 1000, 0, MRT_OFF));
+    model.write_shadow(0, instrument_config(10, 10, 100, 200, 1000, 0, MRT_OFF));
     admin(ADM_COMMIT, 0, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_BOOK_NOT_EMPTY, 0, "tick change with orders");
-    model.write_shadow(0, config_of(5, 10, 100, 200, 2000, 1000, MRT_REJECT));
+    model.write_shadow(0, instrument_config(5, 10, 100, 200, 2000, 1000, MRT_REJECT));
     admin(ADM_COMMIT, 0, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_OK, 0, "dwell commit");
-    model.write_shadow(0, config_of(5, 10, 100, 200, 2000, 15361, MRT_REJECT));
+    model.write_shadow(0, instrument_config(5, 10, 100, 200, 2000, 15361, MRT_REJECT));
     admin(ADM_COMMIT, 0, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_DWELL_TOO_LONG, 0, "dwell too long");
-    model.write_shadow(1, config_of(0, 1, 0, 10, 10, 0, MRT_OFF));
+    model.write_shadow(1, instrument_config(0, 1, 0, 10, 10, 0, MRT_OFF));
     admin(ADM_COMMIT, 1, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_BAD_TICK, 1, "bad tick");
-    model.write_shadow(1, config_of(1, 0, 0, 10, 10, 0, MRT_OFF));
+    model.write_shadow(1, instrument_config(1, 0, 0, 10, 10, 0, MRT_OFF));
     admin(ADM_COMMIT, 1, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_BAD_LOT, 1, "bad lot");
-    model.write_shadow(1, config_of(3, 1, 0, 10, 10, 0, MRT_OFF));
+    model.write_shadow(1, instrument_config(3, 1, 0, 10, 10, 0, MRT_OFF));
     admin(ADM_COMMIT, 1, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_BAD_BAND, 1, "band not a tick multiple");
-    model.write_shadow(1, config_of(1, 1, 10, 0, 10, 0, MRT_OFF));
+    model.write_shadow(1, instrument_config(1, 1, 10, 0, 10, 0, MRT_OFF));
     admin(ADM_COMMIT, 1, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_BAD_BAND, 1, "band reversed");
-    model.write_shadow(1, config_of(1, 1, -100, 412, 10, 0, MRT_OFF));
+    model.write_shadow(1, instrument_config(1, 1, -100, 412, 10, 0, MRT_OFF));
     admin(ADM_COMMIT, 1, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_BAND_TOO_WIDE, 1, "band 512 ticks");
-    model.write_shadow(1, config_of(1, 1, -100, 411, 10, 0, MRT_OFF));
+    model.write_shadow(1, instrument_config(1, 1, -100, 411, 10, 0, MRT_OFF));
     admin(ADM_COMMIT, 1, 0, 0, 0, 0);
     expect_admin(ADM_COMMIT, CMT_OK, 1, "band 511 ticks");
     admin(ADM_COMMIT, 200, 0, 0, 0, 0);
@@ -649,7 +636,7 @@ module amp_model_selftest;
     expected_md  = 0;
     model.write_lane_session(3, 4, 1, 1);
     model.write_lane_session(4, 4, 1, 2);
-    model.write_shadow(0, config_of(1, 1, 0, 100, 1000, 0, MRT_OFF));
+    model.write_shadow(0, instrument_config(1, 1, 0, 100, 1000, 0, MRT_OFF));
     admin(ADM_COMMIT, 0, 0, 0, 0, 0);
     admin(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0);
     admin(ADM_SESSION_UP, 0, 0, 3, 4, 0);

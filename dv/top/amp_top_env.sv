@@ -644,21 +644,6 @@ package amp_top_env_pkg;
       drain();
     endtask
 
-    function instr_cfg_t instrument_config(int tick, int unsigned lot, int band_low, int band_high,
-                                           int unsigned max_qty, int unsigned dwell, int mrt_mode);
-      instr_cfg_t cfg = '0;
-      cfg.tick = tick;
-      cfg.lot = lot;
-      cfg.band_low = band_low;
-      cfg.band_high = band_high;
-      cfg.max_qty = max_qty;
-      cfg.ref_price = band_low;
-      cfg.dwell = dwell;
-      cfg.mrt_mode = mrt_mode_e'(mrt_mode);
-      cfg.stp_mode = STP_OFF;
-      return cfg;
-    endfunction
-
     // tick 5, lot 10, band 100 to 200 (21 levels), largest quantity 1,000
     function instr_cfg_t default_config();
       return instrument_config(5, 10, 100, 200, 1000, 0, MRT_OFF);
