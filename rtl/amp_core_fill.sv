@@ -74,6 +74,7 @@ module amp_core_fill
     agg_qty_t   agg;
     order_rec_t rec;
     order_qty_t qty;
+    qty_t       leaves;  // open quantity of the head order
   } level_ctx_t;
 
   typedef enum logic [2:0] {
@@ -284,13 +285,14 @@ module amp_core_fill
   end
 
   always_comb begin
-    queue_in       = '0;
-    queue_in.level = fetch_level_q[2];
-    queue_in.price = fetch_price_q;
-    queue_in.ptr   = fetch_ptr_q;
-    queue_in.agg   = fetch_agg_q;
-    queue_in.rec   = rec_rdata;
-    queue_in.qty   = qty_rdata;
+    queue_in        = '0;
+    queue_in.level  = fetch_level_q[2];
+    queue_in.price  = fetch_price_q;
+    queue_in.ptr    = fetch_ptr_q;
+    queue_in.agg    = fetch_agg_q;
+    queue_in.rec    = rec_rdata;
+    queue_in.qty    = qty_rdata;
+    queue_in.leaves = qty_rdata.qty - qty_rdata.filled;
   end
 
   assign queue_push = fetch_valid_q[2];
@@ -327,9 +329,11 @@ module amp_core_fill
   handle_t current_q;
   order_rec_t current_rec_q;
   order_qty_t current_qty_q;
+  qty_t current_leaves_q;
   handle_t next_q;
   order_rec_t next_rec_q;
   order_qty_t next_qty_q;
+  qty_t next_leaves_q;
   qty_t leaves_q;  // aggressor
   qty_t filled_q;
   qty_t fill_qty_q;
@@ -350,7 +354,7 @@ module amp_core_fill
   logic finish_now;
   logic prefetch;
 
-  assign resting_leaves = current_qty_q.qty - current_qty_q.filled;
+  assign resting_leaves = current_leaves_q;
   assign fill_qty = resting_leaves < leaves_q ? resting_leaves : leaves_q;
   assign room_ok        = dry_q || (out_room >= 6'(ItemsPerFill + 1) && sess_room != '0 &&
                                     free_room != '0 && occ_room != '0);
@@ -482,23 +486,26 @@ module amp_core_fill
   // current level and order
   always_ff @(posedge clk) begin
     if (load_level) begin
-      level_q       <= queue_q[0].level;
-      price_q       <= queue_q[0].price;
-      tail_q        <= queue_q[0].ptr.tail;
-      count_left_q  <= queue_q[0].ptr.count;
-      agg_left_q    <= queue_q[0].agg;
-      current_q     <= queue_q[0].ptr.head;
-      current_rec_q <= queue_q[0].rec;
-      current_qty_q <= queue_q[0].qty;
+      level_q          <= queue_q[0].level;
+      price_q          <= queue_q[0].price;
+      tail_q           <= queue_q[0].ptr.tail;
+      count_left_q     <= queue_q[0].ptr.count;
+      agg_left_q       <= queue_q[0].agg;
+      current_q        <= queue_q[0].ptr.head;
+      current_rec_q    <= queue_q[0].rec;
+      current_qty_q    <= queue_q[0].qty;
+      current_leaves_q <= queue_q[0].leaves;
     end else if (decide && step_q) begin
       agg_left_q <= agg_left_q - AggQtyWidth'(fill_qty_q);
       if (rest_full_q) begin
-        count_left_q  <= count_left_q - 1'b1;
-        current_q     <= next_q;
-        current_rec_q <= next_rec_q;
-        current_qty_q <= next_qty_q;
+        count_left_q     <= count_left_q - 1'b1;
+        current_q        <= next_q;
+        current_rec_q    <= next_rec_q;
+        current_qty_q    <= next_qty_q;
+        current_leaves_q <= next_leaves_q;
       end else begin
         current_qty_q.filled <= current_qty_q.filled + fill_qty_q;
+        current_leaves_q <= current_leaves_q - fill_qty_q;
       end
     end
   end
@@ -511,6 +518,7 @@ module amp_core_fill
     if (step_q && phase == 2'd2) begin
       next_rec_q <= rec_rdata;
       next_qty_q <= qty_rdata;
+      next_leaves_q <= qty_rdata.qty - qty_rdata.filled;
     end
   end
 
@@ -621,7 +629,7 @@ module amp_core_fill
       fill_report.lane       = current_rec_q.lane;
       fill_report.session    = current_rec_q.session;
       fill_report.coid       = current_rec_q.coid;
-      fill_report.leaves     = current_qty_q.qty - current_qty_q.filled - fill_qty_q;
+      fill_report.leaves     = current_leaves_q - fill_qty_q;
       fill_report.filled     = current_qty_q.filled + fill_qty_q;
     end
   end

@@ -321,10 +321,11 @@ module amp_core_stage_lookup
   end
 
   always_comb begin
-    event_d[5]           = decide_in;
-    event_d[5].action    = action;
-    event_d[5].reason    = reason;
-    event_d[5].old_price = decide_in.old_price + decide_in.vev.cfg.band_low;
+    event_d[5]               = decide_in;
+    event_d[5].action        = action;
+    event_d[5].reason        = reason;
+    event_d[5].old_price     = decide_in.old_price + decide_in.vev.cfg.band_low;
+    event_d[5].leaves_change = {1'b0, decide_in.new_leaves} - {1'b0, decide_in.old_leaves};
     unique case (decide_in.op)
       OP_NEW: begin
         event_d[5].leaves = decide_in.vev.ev.msg.qty;

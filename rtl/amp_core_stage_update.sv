@@ -250,7 +250,7 @@ module amp_core_stage_update
         new_ptr.head = event_6.prev.valid ? event_6.new_ptr.head : event_6.next.handle;
         new_ptr.tail = handle;
       end
-      new_agg = event_6.new_agg - AggQtyWidth'(event_6.old_leaves) + AggQtyWidth'(leaves);
+      new_agg = event_6.new_agg + AggQtyWidth'($signed(event_6.leaves_change));
       if (requeue) begin
         new_mrt.bitmap[0] = 1'b1;
       end

@@ -341,6 +341,20 @@ module amp_engine_tb;
     if (expected.size() != 0) fail($sformatf("%0d events still without output", expected.size()));
   endtask
 
+  // reset with events in flight: the model and the scoreboard start again with the block
+  task automatic restart();
+    @(negedge clk);
+    rst_n    = 1'b0;
+    ev_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    expected.delete();
+    group.delete();
+    model    = new();
+    next_seq = 1;
+    rst_n    = 1'b1;
+    wait (sweep_done);
+  endtask
+
   // ---------------------------------------------------------------------------
   // TESTS
   // ---------------------------------------------------------------------------

@@ -215,16 +215,12 @@ task automatic sweep_books(int instruments, ts_t t);
 endtask
 
 // random mix with crossing orders on a few instruments
-task automatic test_random();
-  ts_t t;
-  int n_events;
-  int instruments;
-  int spread;
+// random orders, cancels and replaces that often cross, on a few instruments
+task automatic random_traffic(int n_events, int instruments);
+  ts_t   t;
+  int    spread;
   coid_t live[$];
-  instruments = NumInstruments < 3 ? NumInstruments : 3;
   spread = NumLevels < 32 ? NumLevels / 2 : 30;
-  setup_books(instruments);
-  if (!$value$plusargs("events=%d", n_events)) n_events = 3000;
   t = last_ts + 100;
   for (int n = 0; n < n_events; n++) begin
     int kind;
@@ -267,9 +263,48 @@ task automatic test_random();
       end
     end
   end
-  sweep_books(instruments, t + 10);
+endtask
+
+task automatic test_random();
+  int n_events;
+  int instruments;
+  instruments = NumInstruments < 3 ? NumInstruments : 3;
+  if (!$value$plusargs("events=%d", n_events)) n_events = 3000;
+  setup_books(instruments);
+  random_traffic(n_events, instruments);
+  sweep_books(instruments, last_ts + 10);
   $display("random: %0d events, %0d fills", n_events, model.fills);
   if (model.live_count != 0) fail($sformatf("%0d orders left after the sweep", model.live_count));
+endtask
+
+// reset while events are in flight, then start again from the first cycle it allows
+task automatic test_reset();
+  setup_books(2);
+  random_traffic(400, 2);
+  repeat (6) @(posedge clk);
+  restart();
+  setup_books(2);
+  random_traffic(600, 2);
+  sweep_books(2, last_ts + 10);
+  if (model.live_count != 0) fail($sformatf("%0d orders left after the sweep", model.live_count));
+endtask
+
+// back-to-back events whose keys share a bank 0 set, on different instruments
+task automatic test_sets();
+  ts_t      t;
+  coid_t    same   [$];
+  dir_set_t target;
+  setup_books(4);
+  t = last_ts + 100;
+  target = dir_hash(dir_key(3'd0, '0, 64'h5e70), DirHashPoly0);
+  for (coid_t coid = 64'h5e70; same.size() < 8; coid++) begin
+    if (dir_hash(dir_key(3'd0, '0, coid), DirHashPoly0) == target) same.push_back(coid);
+  end
+  foreach (same[n]) add(0, 0, same[n], n % 4, 0, ORD_LIMIT, 1100 + n, 10, t + n);
+  foreach (same[n]) replace(0, 0, same[n], n % 4, 0, 1100 + n, 5, t + 10 + n);
+  foreach (same[n]) if (n % 2 == 0) cancel(0, 0, same[n], n % 4, 0, t + 20 + n);
+  foreach (same[n]) if (n % 2 == 0) add(0, 0, same[n], n % 4, 0, ORD_LIMIT, 1200 + n, 3, t + 30);
+  foreach (same[n]) add(1, 0, 64'h7000 + n, n % 4, 1, ORD_LIMIT, 1000, 10, t + 40);
 endtask
 
 // non-crossing mix of 60% add, 30% cancel and 10% replace on every instrument
@@ -422,6 +457,8 @@ task automatic run_test(string name);
     "dr3":        test_dr3();
     "dr7":        test_dr7();
     "random":     test_random();
+    "reset":      test_reset();
+    "sets":       test_sets();
     "throughput": test_throughput();
     "latency":    test_latency();
     default:      fail($sformatf("unknown test %s", name));

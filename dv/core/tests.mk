@@ -57,3 +57,13 @@ TESTS += core_latency
 core_latency_TOP  := amp_engine_tb
 core_latency_F    := dv/core/core_tb.f
 core_latency_ARGS := +seed=1 +test=latency
+
+TESTS += core_sets
+core_sets_TOP  := amp_engine_tb
+core_sets_F    := dv/core/core_tb.f
+core_sets_ARGS := +seed=1 +test=sets
+
+TESTS += core_reset
+core_reset_TOP  := amp_engine_tb
+core_reset_F    := dv/core/core_tb.f
+core_reset_ARGS := +seed=3 +test=reset +backpressure=20
