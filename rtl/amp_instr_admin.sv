@@ -42,8 +42,10 @@ module amp_instr_admin
     ST_IDLE,
     ST_WAIT,
     ST_STATE,
+    ST_STATE_WRITE,
     ST_CAPTURE,
     ST_PREPARE,
+    ST_SPAN,
     ST_DIVIDE,
     ST_DECIDE,
     ST_SHIFT_CHECK,
@@ -54,6 +56,7 @@ module amp_instr_admin
   localparam int unsigned DeriveStages = 3;
   localparam int unsigned WalkCountWidth = $clog2(NumInstruments + DeriveStages + 1);
   localparam int unsigned SpanWidth = PriceWidth + 1;
+  localparam int unsigned SpanHalf = PriceWidth / 2;
   localparam int unsigned DwellLimitWidth = DwellWidth + 5;
 
   typedef logic [DwellLimitWidth-1:0] dwell_limit_t;
@@ -90,14 +93,21 @@ module amp_instr_admin
   logic                               derive_too_long_d3;
   logic          [ClearFromWidth-1:0] derive_clear_from_d3;
 
-  dwell_limit_t                       dwell_limit;
-  dwell_t                             bucket_mask;
+  // The limit and mask of the shift are registered: the shift holds still for
+  // the whole command, and a variable shift ahead of a wide compare is too slow.
+  dwell_limit_t                       dwell_limit_q;
+  dwell_t                             bucket_mask_q;
+  bucket_shift_t                      derive_shift_q;
   dwell_t                             buckets_d2;
   logic          [ClearFromWidth-1:0] clear_from_d2;
 
-  assign dwell_limit = dwell_limit_t'(DwellBucketsMax) << derive_shift;
-  assign bucket_mask = (dwell_t'(1) << derive_shift) - 1'b1;
-  assign buckets_d2  = derive_less_one_d2 >> derive_shift;
+  always_ff @(posedge clk) begin
+    dwell_limit_q  <= dwell_limit_t'(DwellBucketsMax) << derive_shift;
+    bucket_mask_q  <= (dwell_t'(1) << derive_shift) - 1'b1;
+    derive_shift_q <= derive_shift;
+  end
+
+  assign buckets_d2 = derive_less_one_d2 >> derive_shift_q;
 
   always_comb begin
     if (derive_zero_d2) begin
@@ -106,7 +116,7 @@ module amp_instr_admin
       clear_from_d2 = ClearFromWidth'(MrtBuckets);
     end else begin
       clear_from_d2 = ClearFromWidth'(buckets_d2) + ClearFromWidth'(1)
-          + ClearFromWidth'((derive_less_one_d2 & bucket_mask) != '0);
+          + ClearFromWidth'((derive_less_one_d2 & bucket_mask_q) != '0);
     end
   end
 
@@ -130,7 +140,7 @@ module amp_instr_admin
     if (derive_valid_d1) begin
       derive_instrument_d2 <= derive_instrument_d1;
       derive_zero_d2       <= derive_dwell_d1 == '0;
-      derive_too_long_d2   <= dwell_limit_t'(derive_dwell_d1) > dwell_limit;
+      derive_too_long_d2   <= dwell_limit_t'(derive_dwell_d1) > dwell_limit_q;
       derive_less_one_d2   <= derive_dwell_d1 - 1'b1;
     end
     if (derive_valid_d2) begin
@@ -147,6 +157,7 @@ module amp_instr_admin
   instr_live_t                      live_q;
   logic                             instrument_ok_q;
   logic        [     SpanWidth-1:0] span_q;
+  logic        [        SpanHalf:0] span_low_q;  // low half of the span and its borrow
   logic        [TickShiftWidth-1:0] tick_shift_q;
   logic        [ClearFromWidth-1:0] clear_from_q;
   logic                             dwell_too_long_q;
@@ -340,12 +351,18 @@ module amp_instr_admin
         end
         ST_STATE: begin
           status_q <= state_status;
-          state_q  <= ST_DONE;
+          state_q  <= ST_STATE_WRITE;
+        end
+        ST_STATE_WRITE: begin
+          state_q <= ST_DONE;
         end
         ST_CAPTURE: begin
           state_q <= ST_PREPARE;
         end
         ST_PREPARE: begin
+          state_q <= ST_SPAN;
+        end
+        ST_SPAN: begin
           state_q <= ST_DIVIDE;
         end
         ST_DIVIDE: begin
@@ -402,8 +419,18 @@ module amp_instr_admin
       instrument_ok_q <= instrument_ok;
     end
     if (state_q == ST_PREPARE) begin
-      span_q       <= SpanWidth'(shadow_q.band_high) - SpanWidth'(shadow_q.band_low);
+      span_low_q <= {1'b0, shadow_q.band_high[SpanHalf-1:0]} - {1'b0, shadow_q.band_low[SpanHalf-1:0]};
       tick_shift_q <= tick_shift;
+    end
+    // The span is subtracted in two halves over two cycles, because the band
+    // registers also feed the shape compare and a full subtract misses the clock.
+    if (state_q == ST_SPAN) begin
+      span_q <= {
+        {shadow_q.band_high[PriceWidth-1], shadow_q.band_high[PriceWidth-1:SpanHalf]}
+            - {shadow_q.band_low[PriceWidth-1], shadow_q.band_low[PriceWidth-1:SpanHalf]}
+            - (SpanWidth - SpanHalf)'(span_low_q[SpanHalf]),
+        span_low_q[SpanHalf-1:0]
+      };
     end
     if (derive_valid_d3 && state_q == ST_DIVIDE) begin
       clear_from_q     <= derive_clear_from_d3;
@@ -416,7 +443,7 @@ module amp_instr_admin
     if (!rst_n) begin
       divide_start <= 1'b0;
     end else begin
-      divide_start <= state_q == ST_PREPARE;
+      divide_start <= state_q == ST_SPAN;
     end
   end
 
@@ -451,7 +478,7 @@ module amp_instr_admin
   assign commit_wr_derived.mrt_clear_from = clear_from_q;
   assign commit_wr_derived.mrt_epoch = live_q.derived.mrt_epoch + EpochWidth'(epoch_advance);
 
-  assign state_wr_en = state_q == ST_STATE && state_status == CMT_OK;
+  assign state_wr_en = state_q == ST_STATE_WRITE && status_q == CMT_OK;
 
   assign clear_wr_en = state_q == ST_SHIFT_APPLY && derive_valid_d3;
   assign clear_wr_instrument = derive_instrument_d3;

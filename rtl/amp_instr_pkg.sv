@@ -26,6 +26,7 @@ package amp_instr_pkg;
   localparam int unsigned LotRecipWidth = QtyWidth;
   localparam int unsigned RecipDividendWidth = TickRecipFraction + TickWidth - TickGuardBits;
   localparam int unsigned ClearFromWidth = 5;
+  localparam int unsigned ValidateStages = 7;  // pipeline registers ahead of the output queue
 
   // ---------------------------------------------------------------------------
   // LIVE ENTRY

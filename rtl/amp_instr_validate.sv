@@ -3,21 +3,22 @@ module amp_instr_validate
   import amp_pkg::*;
   import amp_instr_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // accepted event with its live entry
-    input  logic                 accept_s0,
-    input  event_t               ev_s0,
-    input  instr_t               instrument_s0,
-    input  instr_live_t          live_s0,
-    input  commit_status_e       admin_status_s0,
+    input  logic                                accept_s0,
+    input  event_t                              ev_s0,
+    input  instr_t                              instrument_s0,
+    input  instr_live_t                         live_s0,
+    input  commit_status_e                      admin_status_s0,
     // validated event
-    output logic                 out_valid,
-    output vevent_t              out_vev,
-    output logic           [5:0] stage_valid
+    output logic                                out_valid,
+    output vevent_t                             out_vev,
+    output logic           [ValidateStages-1:0] stage_valid
 );
 
-  localparam int unsigned HalfWidth = QtyWidth / 2;
+  localparam int unsigned QtyBytes = QtyWidth / 8;
+  localparam int unsigned TickBytes = 4;  // a 31-bit tick in four bytes
   localparam int unsigned TickProductWidth = LevelWidth + TickWidth;
   localparam int unsigned CompareWidth = TickProductWidth + 2;
 
@@ -26,6 +27,11 @@ module amp_instr_validate
   typedef logic [TickOffsetWidth-1:0] norm_offset_t;
   typedef logic [TickProductWidth-1:0] tick_product_t;
   typedef logic [QtyWidth-1:0] lot_word_t;
+  typedef logic [2*QtyWidth-1:0] lot_wide_t;
+  typedef logic [15:0] byte_product_t;
+  typedef logic [17:0] diagonal_t;  // at most four byte products
+  typedef logic [LevelWidth+7:0] tick_partial_t;
+  typedef logic [LevelWidth+15:0] tick_pair_t;
 
   // fields that travel unchanged from stage 2 to the output
   typedef struct packed {
@@ -144,56 +150,38 @@ module amp_instr_validate
   assign carry_s1.set0         = '0;
   assign carry_s1.set1         = '0;
 
-  // lot quotient, partial products of quantity times reciprocal
-  lot_word_t lot_recip_s1;
-  lot_word_t lot_ll_s1;
-  lot_word_t lot_lh_s1;
-  lot_word_t lot_hl_s1;
-  lot_word_t lot_hh_s1;
+  // lot quotient: byte products of the quantity and the reciprocal
+  byte_product_t lot_partial_s1[QtyBytes][QtyBytes];
 
-  assign lot_recip_s1 = live_s1.derived.lot_recip;
-  assign lot_ll_s1 = ev_s1.msg.qty[HalfWidth-1:0] * lot_recip_s1[HalfWidth-1:0];
-  assign lot_lh_s1 = ev_s1.msg.qty[HalfWidth-1:0] * lot_recip_s1[QtyWidth-1:HalfWidth];
-  assign lot_hl_s1 = ev_s1.msg.qty[QtyWidth-1:HalfWidth] * lot_recip_s1[HalfWidth-1:0];
-  assign lot_hh_s1 = ev_s1.msg.qty[QtyWidth-1:HalfWidth] * lot_recip_s1[QtyWidth-1:HalfWidth];
-
-  logic                           valid_s2;
-  carry_t                         carry_s2;
-  offset_t                        offset_s2;
-  logic      [TickShiftWidth-1:0] tick_shift_s2;
-  logic      [TickRecipWidth-1:0] tick_recip_s2;
-  lot_word_t                      lot_s2;
-  lot_word_t                      qty_less_lot_s2;
-  lot_word_t                      lot_ll_s2;
-  lot_word_t                      lot_lh_s2;
-  lot_word_t                      lot_hl_s2;
-  lot_word_t                      lot_hh_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2 <= 1'b0;
-    end else begin
-      valid_s2 <= valid_s1;
+  always_comb begin
+    for (int unsigned i = 0; i < QtyBytes; i++) begin
+      for (int unsigned j = 0; j < QtyBytes; j++) begin
+        lot_partial_s1[i][j] = ev_s1.msg.qty[8*i+:8] * live_s1.derived.lot_recip[8*j+:8];
+      end
     end
   end
 
+  logic                               valid_s2;
+  carry_t                             carry_s2;
+  offset_t                            offset_s2;
+  logic          [TickShiftWidth-1:0] tick_shift_s2;
+  logic          [TickRecipWidth-1:0] tick_recip_s2;
+  lot_word_t                          lot_s2;
+  byte_product_t                      lot_partial_s2[QtyBytes][QtyBytes];
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      carry_s2        <= carry_s1;
-      offset_s2       <= offset_t'(ev_s1.msg.price) - offset_t'(live_s1.cfg.band_low);
-      tick_shift_s2   <= live_s1.derived.tick_shift;
-      tick_recip_s2   <= live_s1.derived.tick_recip;
-      lot_s2          <= live_s1.cfg.lot;
-      qty_less_lot_s2 <= ev_s1.msg.qty - live_s1.cfg.lot;
-      lot_ll_s2       <= lot_ll_s1;
-      lot_lh_s2       <= lot_lh_s1;
-      lot_hl_s2       <= lot_hl_s1;
-      lot_hh_s2       <= lot_hh_s1;
+      carry_s2       <= carry_s1;
+      offset_s2      <= offset_t'(ev_s1.msg.price) - offset_t'(live_s1.cfg.band_low);
+      tick_shift_s2  <= live_s1.derived.tick_shift;
+      tick_recip_s2  <= live_s1.derived.tick_recip;
+      lot_s2         <= live_s1.cfg.lot;
+      lot_partial_s2 <= lot_partial_s1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 3: NORMALIZED OFFSET, LOT MIDDLE SUM
+  // STAGE 3: NORMALIZED OFFSET, LOT PRODUCT IN CARRY-SAVE FORM
   // ---------------------------------------------------------------------------
   carry_t carry_with_sets_s2;
 
@@ -203,6 +191,36 @@ module amp_instr_validate
     carry_with_sets_s2.set1 = set1_s2;
   end
 
+  // Diagonal k sums the byte products of weight 2^(8k). Diagonals three apart
+  // do not overlap, so three rows hold them all and one carry-save step leaves two.
+  diagonal_t lot_diagonal_s2[2*QtyBytes-1];
+  lot_wide_t lot_row_s2     [           3];
+  lot_wide_t lot_save_s2;
+  lot_wide_t lot_carry_s2;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2 * QtyBytes - 1; k++) begin
+      lot_diagonal_s2[k] = '0;
+      for (int unsigned i = 0; i < QtyBytes; i++) begin
+        for (int unsigned j = 0; j < QtyBytes; j++) begin
+          if (i + j == k) begin
+            lot_diagonal_s2[k] = lot_diagonal_s2[k] + diagonal_t'(lot_partial_s2[i][j]);
+          end
+        end
+      end
+    end
+    for (int unsigned row = 0; row < 3; row++) begin
+      lot_row_s2[row] = '0;
+      for (int unsigned k = row; k < 2 * QtyBytes - 1; k += 3) begin
+        lot_row_s2[row] = lot_row_s2[row] | (lot_wide_t'(lot_diagonal_s2[k]) << (8 * k));
+      end
+    end
+  end
+
+  assign lot_save_s2 = lot_row_s2[0] ^ lot_row_s2[1] ^ lot_row_s2[2];
+  assign lot_carry_s2 = ((lot_row_s2[0] & lot_row_s2[1]) | (lot_row_s2[0] & lot_row_s2[2])
+      | (lot_row_s2[1] & lot_row_s2[2])) << 1;
+
   logic                              valid_s3;
   carry_t                            carry_s3;
   offset_t                           offset_s3;
@@ -211,16 +229,8 @@ module amp_instr_validate
   logic         [TickRecipWidth-1:0] tick_recip_s3;
   lot_word_t                         lot_s3;
   lot_word_t                         qty_less_lot_s3;
-  logic         [    2*QtyWidth-1:0] lot_outer_s3;  // high and low partial products side by side
-  logic         [        QtyWidth:0] lot_middle_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3 <= 1'b0;
-    end else begin
-      valid_s3 <= valid_s2;
-    end
-  end
+  lot_wide_t                         lot_save_s3;
+  lot_wide_t                         lot_carry_s3;
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
@@ -230,22 +240,22 @@ module amp_instr_validate
       norm_offset_s3  <= norm_offset_t'(offset_s2[PriceWidth-1:0] >> tick_shift_s2);
       tick_recip_s3   <= tick_recip_s2;
       lot_s3          <= lot_s2;
-      qty_less_lot_s3 <= qty_less_lot_s2;
-      lot_outer_s3    <= {lot_hh_s2, lot_ll_s2};
-      lot_middle_s3   <= {1'b0, lot_lh_s2} + {1'b0, lot_hl_s2};
+      qty_less_lot_s3 <= carry_s2.ev.msg.qty - lot_s2;
+      lot_save_s3     <= lot_save_s2;
+      lot_carry_s3    <= lot_carry_s2;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 4: QUOTIENT ESTIMATES
+  // STAGE 4: TICK QUOTIENT ESTIMATE, LOT PRODUCT LOW WORD
   // ---------------------------------------------------------------------------
   logic      [TickOffsetWidth+TickRecipWidth-1:0] tick_scaled_s3;
-  lot_word_t                                      lot_quotient_s3;
-  lot_word_t                                      lot_fraction_unused_s3;
+  lot_word_t                                      lot_low_unused_s3;
+  logic                                           lot_low_carry_s3;
 
   assign tick_scaled_s3 = norm_offset_s3 * tick_recip_s3;
-  assign {lot_quotient_s3, lot_fraction_unused_s3} = lot_outer_s3
-      + ({(QtyWidth - 1)'(0), lot_middle_s3} << HalfWidth);
+  assign {lot_low_carry_s3, lot_low_unused_s3} = {1'b0, lot_save_s3[QtyWidth-1:0]}
+      + {1'b0, lot_carry_s3[QtyWidth-1:0]};
 
   logic         valid_s4;
   carry_t       carry_s4;
@@ -254,102 +264,138 @@ module amp_instr_validate
   level_t       tick_quotient_s4;
   lot_word_t    lot_s4;
   lot_word_t    qty_less_lot_s4;
-  lot_word_t    lot_quotient_s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s4 <= 1'b0;
-    end else begin
-      valid_s4 <= valid_s3;
-    end
-  end
+  lot_word_t    lot_save_high_s4;
+  lot_word_t    lot_carry_high_s4;
+  logic         lot_low_carry_s4;
 
   // Only the low level bits of the tick estimate are kept: in the band it is at most the top level.
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      carry_s4         <= carry_s3;
-      offset_s4        <= offset_s3;
-      offset_less_s4   <= offset_less_s3;
-      tick_quotient_s4 <= level_t'(tick_scaled_s3 >> TickRecipFraction);
-      lot_s4           <= lot_s3;
-      qty_less_lot_s4  <= qty_less_lot_s3;
-      lot_quotient_s4  <= lot_quotient_s3;
+      carry_s4          <= carry_s3;
+      offset_s4         <= offset_s3;
+      offset_less_s4    <= offset_less_s3;
+      tick_quotient_s4  <= level_t'(tick_scaled_s3 >> TickRecipFraction);
+      lot_s4            <= lot_s3;
+      qty_less_lot_s4   <= qty_less_lot_s3;
+      lot_save_high_s4  <= lot_save_s3[2*QtyWidth-1:QtyWidth];
+      lot_carry_high_s4 <= lot_carry_s3[2*QtyWidth-1:QtyWidth];
+      lot_low_carry_s4  <= lot_low_carry_s3;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 5: MULTIPLY BACK, PARTIAL PRODUCTS
+  // STAGE 5: LOT QUOTIENT ESTIMATE, TICK MULTIPLY BACK BY BYTES
   // ---------------------------------------------------------------------------
-  logic [TickWidth-1:0] tick_s4;
+  tick_partial_t tick_partial_s4[TickBytes];
 
-  assign tick_s4 = carry_s4.cfg.tick[TickWidth-1:0];
-
-  logic                                              valid_s5;
-  carry_t                                            carry_s5;
-  offset_t                                           offset_s5;
-  offset_less_t                                      offset_less_s5;
-  level_t                                            tick_quotient_s5;
-  logic         [          LevelWidth+HalfWidth-1:0] tick_back_low_s5;
-  logic         [LevelWidth+TickWidth-HalfWidth-1:0] tick_back_high_s5;
-  lot_word_t                                         qty_less_lot_s5;
-  lot_word_t                                         lot_back_low_s5;
-  logic         [                     HalfWidth-1:0] lot_back_cross0_s5;
-  logic         [                     HalfWidth-1:0] lot_back_cross1_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s5 <= valid_s4;
+  always_comb begin
+    for (int unsigned j = 0; j < TickBytes; j++) begin
+      tick_partial_s4[j] = tick_quotient_s4 * carry_s4.cfg.tick[8*j+:8];
     end
   end
 
-  // Only the low word of the lot product is formed: the estimate times the lot never exceeds the quantity.
+  logic          valid_s5;
+  carry_t        carry_s5;
+  offset_t       offset_s5;
+  offset_less_t  offset_less_s5;
+  level_t        tick_quotient_s5;
+  tick_partial_t tick_partial_s5  [TickBytes];
+  lot_word_t     lot_s5;
+  lot_word_t     qty_less_lot_s5;
+  lot_word_t     lot_quotient_s5;
+
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      carry_s5 <= carry_s4;
-      offset_s5 <= offset_s4;
-      offset_less_s5 <= offset_less_s4;
+      carry_s5         <= carry_s4;
+      offset_s5        <= offset_s4;
+      offset_less_s5   <= offset_less_s4;
       tick_quotient_s5 <= tick_quotient_s4;
-      tick_back_low_s5 <= tick_quotient_s4 * tick_s4[HalfWidth-1:0];
-      tick_back_high_s5 <= tick_quotient_s4 * tick_s4[TickWidth-1:HalfWidth];
-      qty_less_lot_s5 <= qty_less_lot_s4;
-      lot_back_low_s5 <= lot_quotient_s4[HalfWidth-1:0] * lot_s4[HalfWidth-1:0];
-      lot_back_cross0_s5 <= HalfWidth'(lot_quotient_s4[HalfWidth-1:0] * lot_s4[QtyWidth-1:HalfWidth]);
-      lot_back_cross1_s5 <= HalfWidth'(lot_quotient_s4[QtyWidth-1:HalfWidth] * lot_s4[HalfWidth-1:0]);
+      tick_partial_s5  <= tick_partial_s4;
+      lot_s5           <= lot_s4;
+      qty_less_lot_s5  <= qty_less_lot_s4;
+      lot_quotient_s5  <= lot_save_high_s4 + lot_carry_high_s4 + lot_word_t'(lot_low_carry_s4);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 6: MULTIPLY BACK, SUMS
+  // STAGE 6: TICK PAIR SUMS, LOT MULTIPLY BACK BY BYTES
   // ---------------------------------------------------------------------------
+  // Only the low word of the lot product is formed: the estimate times the lot
+  // never exceeds the quantity, so byte products of weight 2^32 and above are zero.
+  tick_pair_t    tick_pair_s5    [TickBytes/2];
+  byte_product_t lot_back_part_s5[   QtyBytes] [QtyBytes];
+
+  always_comb begin
+    for (int unsigned pair = 0; pair < TickBytes / 2; pair++) begin
+      tick_pair_s5[pair] = tick_pair_t'(tick_partial_s5[2*pair])
+          + (tick_pair_t'(tick_partial_s5[2*pair+1]) << 8);
+    end
+    for (int unsigned i = 0; i < QtyBytes; i++) begin
+      for (int unsigned j = 0; j < QtyBytes; j++) begin
+        if (i + j < QtyBytes) begin
+          lot_back_part_s5[i][j] = lot_quotient_s5[8*i+:8] * lot_s5[8*j+:8];
+        end else begin
+          lot_back_part_s5[i][j] = '0;
+        end
+      end
+    end
+  end
+
   logic          valid_s6;
   carry_t        carry_s6;
   offset_t       offset_s6;
   offset_less_t  offset_less_s6;
   level_t        tick_quotient_s6;
-  tick_product_t tick_product_s6;
+  tick_pair_t    tick_pair_s6     [TickBytes/2];
   lot_word_t     qty_less_lot_s6;
-  lot_word_t     lot_product_s6;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s6 <= 1'b0;
-    end else begin
-      valid_s6 <= valid_s5;
-    end
-  end
+  byte_product_t lot_back_part_s6 [   QtyBytes] [QtyBytes];
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
-      carry_s6 <= carry_s5;
-      offset_s6 <= offset_s5;
-      offset_less_s6 <= offset_less_s5;
+      carry_s6         <= carry_s5;
+      offset_s6        <= offset_s5;
+      offset_less_s6   <= offset_less_s5;
       tick_quotient_s6 <= tick_quotient_s5;
-      tick_product_s6  <= tick_product_t'(tick_back_low_s5)
-          + (tick_product_t'(tick_back_high_s5) << HalfWidth);
-      qty_less_lot_s6 <= qty_less_lot_s5;
-      lot_product_s6 <= lot_back_low_s5 + {lot_back_cross0_s5 + lot_back_cross1_s5, HalfWidth'(0)};
+      tick_pair_s6     <= tick_pair_s5;
+      qty_less_lot_s6  <= qty_less_lot_s5;
+      lot_back_part_s6 <= lot_back_part_s5;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE 7: MULTIPLY-BACK SUMS
+  // ---------------------------------------------------------------------------
+  lot_word_t lot_product_s6;
+
+  always_comb begin
+    lot_product_s6 = '0;
+    for (int unsigned i = 0; i < QtyBytes; i++) begin
+      for (int unsigned j = 0; j < QtyBytes; j++) begin
+        if (i + j < QtyBytes) begin
+          lot_product_s6 = lot_product_s6 + (lot_word_t'(lot_back_part_s6[i][j]) << (8 * (i + j)));
+        end
+      end
+    end
+  end
+
+  logic          valid_s7;
+  carry_t        carry_s7;
+  offset_t       offset_s7;
+  offset_less_t  offset_less_s7;
+  level_t        tick_quotient_s7;
+  tick_product_t tick_product_s7;
+  lot_word_t     qty_less_lot_s7;
+  lot_word_t     lot_product_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      carry_s7 <= carry_s6;
+      offset_s7 <= offset_s6;
+      offset_less_s7 <= offset_less_s6;
+      tick_quotient_s7 <= tick_quotient_s6;
+      tick_product_s7  <= tick_product_t'(tick_pair_s6[0]) + (tick_product_t'(tick_pair_s6[1]) << 16);
+      qty_less_lot_s7 <= qty_less_lot_s6;
+      lot_product_s7 <= lot_product_s6;
     end
   end
 
@@ -360,48 +406,69 @@ module amp_instr_validate
   // or the offset less one step.
   typedef logic signed [CompareWidth-1:0] compare_t;
 
-  logic    tick_exact_s6;
-  logic    tick_one_low_s6;
-  logic    lot_ok_s6;
-  reason_e reject_s6;
-  level_t  level_s6;
+  logic    tick_exact_s7;
+  logic    tick_one_low_s7;
+  logic    lot_ok_s7;
+  reason_e reject_s7;
+  level_t  level_s7;
 
-  assign tick_exact_s6 = compare_t'(tick_product_s6) == compare_t'(offset_s6);
-  assign tick_one_low_s6 = compare_t'(tick_product_s6) == compare_t'(offset_less_s6);
-  assign lot_ok_s6 = lot_product_s6 == carry_s6.ev.msg.qty || lot_product_s6 == qty_less_lot_s6;
+  assign tick_exact_s7 = compare_t'(tick_product_s7) == compare_t'(offset_s7);
+  assign tick_one_low_s7 = compare_t'(tick_product_s7) == compare_t'(offset_less_s7);
+  assign lot_ok_s7 = lot_product_s7 == carry_s7.ev.msg.qty || lot_product_s7 == qty_less_lot_s7;
 
   always_comb begin
-    if (carry_s6.early_reject != RSN_NONE) begin
-      reject_s6 = carry_s6.early_reject;
-    end else if (carry_s6.priced && !(tick_exact_s6 || tick_one_low_s6)) begin
-      reject_s6 = RSN_TICK;
-    end else if ((carry_s6.priced || carry_s6.market) && !lot_ok_s6) begin
-      reject_s6 = RSN_LOT;
+    if (carry_s7.early_reject != RSN_NONE) begin
+      reject_s7 = carry_s7.early_reject;
+    end else if (carry_s7.priced && !(tick_exact_s7 || tick_one_low_s7)) begin
+      reject_s7 = RSN_TICK;
+    end else if ((carry_s7.priced || carry_s7.market) && !lot_ok_s7) begin
+      reject_s7 = RSN_LOT;
     end else begin
-      reject_s6 = RSN_NONE;
+      reject_s7 = RSN_NONE;
     end
   end
 
   always_comb begin
-    if (carry_s6.priced) begin
-      level_s6 = tick_quotient_s6 + level_t'(tick_one_low_s6);
-    end else if (carry_s6.market && carry_s6.ev.msg.side == SIDE_BUY) begin
-      level_s6 = carry_s6.cfg.top_level;
+    if (carry_s7.priced) begin
+      level_s7 = tick_quotient_s7 + level_t'(tick_one_low_s7);
+    end else if (carry_s7.market && carry_s7.ev.msg.side == SIDE_BUY) begin
+      level_s7 = carry_s7.cfg.top_level;
     end else begin
-      level_s6 = '0;
+      level_s7 = '0;
     end
   end
 
-  assign out_valid            = valid_s6;
-  assign out_vev.ev           = carry_s6.ev;
-  assign out_vev.cfg          = carry_s6.cfg;
-  assign out_vev.instrument   = carry_s6.instrument;
-  assign out_vev.level        = level_s6;
-  assign out_vev.reject       = reject_s6;
-  assign out_vev.set0         = carry_s6.set0;
-  assign out_vev.set1         = carry_s6.set1;
-  assign out_vev.admin_status = carry_s6.admin_status;
+  assign out_valid            = valid_s7;
+  assign out_vev.ev           = carry_s7.ev;
+  assign out_vev.cfg          = carry_s7.cfg;
+  assign out_vev.instrument   = carry_s7.instrument;
+  assign out_vev.level        = level_s7;
+  assign out_vev.reject       = reject_s7;
+  assign out_vev.set0         = carry_s7.set0;
+  assign out_vev.set1         = carry_s7.set1;
+  assign out_vev.admin_status = carry_s7.admin_status;
 
-  assign stage_valid          = {valid_s6, valid_s5, valid_s4, valid_s3, valid_s2, valid_s1};
+  // ---------------------------------------------------------------------------
+  // STAGE VALID BITS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  assign stage_valid = {valid_s7, valid_s6, valid_s5, valid_s4, valid_s3, valid_s2, valid_s1};
 
 endmodule

@@ -3,7 +3,7 @@ module amp_instrument_ctrl
   import amp_pkg::*;
   import amp_instr_pkg::*;
 #(
-    parameter int unsigned OutputDepth = 8
+    parameter int unsigned OutputDepth = ValidateStages + 2
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -42,7 +42,8 @@ module amp_instrument_ctrl
   // INPUT HANDSHAKE
   // ---------------------------------------------------------------------------
   // Credits cover the pipeline and the output queue together, so the pipeline
-  // never stalls and vev_ready reaches no pipeline enable.
+  // never stalls and vev_ready reaches no pipeline enable. Two slots beyond the
+  // pipeline depth keep one event per cycle flowing while the book is ready.
   logic [OccupancyWidth-1:0] occupancy_q;
   logic                      accept;
   logic                      release_out;
@@ -157,9 +158,9 @@ module amp_instrument_ctrl
   // ---------------------------------------------------------------------------
   // VALIDATION PIPELINE
   // ---------------------------------------------------------------------------
-  logic          result_valid;
-  vevent_t       result;
-  logic    [5:0] stage_valid;
+  logic                         result_valid;
+  vevent_t                      result;
+  logic    [ValidateStages-1:0] stage_valid;
 
   amp_instr_validate u_validate (
       .clk(clk),

@@ -4,7 +4,7 @@ module amp_instrument_ctrl_sva
   import amp_pkg::*;
   import amp_instr_pkg::*;
 #(
-    parameter int unsigned OutputDepth = 8,
+    parameter int unsigned OutputDepth = ValidateStages + 2,
     localparam int unsigned OccupancyWidth = $clog2(OutputDepth + 1)
 ) (
     input logic                                clk,
@@ -18,7 +18,7 @@ module amp_instrument_ctrl_sva
     input bucket_shift_t                       bucket_shift,
     input logic                                accept,
     input logic           [OccupancyWidth-1:0] occupancy_q,
-    input logic           [               5:0] stage_valid,
+    input logic           [ValidateStages-1:0] stage_valid,
     input logic           [OccupancyWidth-1:0] queue_count,
     input logic                                result_valid,
     input logic                                result_ready,

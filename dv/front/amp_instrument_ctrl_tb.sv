@@ -7,6 +7,7 @@ module amp_instrument_ctrl_tb;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned TableDepth = 2 ** InstrWidth;
   localparam int unsigned ShiftAtReset = 10;
+  localparam int unsigned ExpectedLatency = 8;  // event handshake to vev_valid
   localparam longint PriceMin = -64'sd2147483648;
   localparam longint PriceMax = 64'sd2147483647;
 
@@ -1152,7 +1153,7 @@ module amp_instrument_ctrl_tb;
     $display("throughput: %0d events in %0d cycles", count, stop_cycle - start_cycle);
     if (stop_cycle - start_cycle > count + 40) fail("less than one event per cycle");
     $display("latency: event handshake to vev_valid %0d cycles", measured_latency);
-    if (measured_latency != 7) fail($sformatf("latency %0d", measured_latency));
+    if (measured_latency != ExpectedLatency) fail($sformatf("latency %0d", measured_latency));
   endtask
 
   int unsigned measured_latency;
