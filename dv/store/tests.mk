@@ -1,3 +1,33 @@
+TESTS += store_fields
+store_fields_TOP  := amp_order_store_tb
+store_fields_F    := dv/store/store_tb.f
+store_fields_ARGS := +seed=1 +test=fields
+
+TESTS += store_sessions
+store_sessions_TOP  := amp_order_store_tb
+store_sessions_F    := dv/store/store_tb.f
+store_sessions_ARGS := +seed=2 +test=sessions
+
+TESTS += store_free
+store_free_TOP  := amp_order_store_tb
+store_free_F    := dv/store/store_tb.f
+store_free_ARGS := +seed=3 +test=free
+
+TESTS += store_reset
+store_reset_TOP  := amp_order_store_tb
+store_reset_F    := dv/store/store_tb.f
+store_reset_ARGS := +seed=4 +test=reset
+
+TESTS += store_pnr_size
+store_pnr_size_TOP  := amp_order_store_tb
+store_pnr_size_F    := dv/store/store_tb_pnr.f
+store_pnr_size_ARGS := +seed=5 +test=all
+
+TESTS += store_proof_size
+store_proof_size_TOP  := amp_order_store_tb
+store_proof_size_F    := dv/store/store_tb_proof.f
+store_proof_size_ARGS := +seed=6 +test=all
+
 TESTS += ladder_directed
 ladder_directed_TOP  := amp_price_ladder_tb
 ladder_directed_F    := dv/store/ladder_tb.f

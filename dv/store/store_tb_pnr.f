@@ -1,0 +1,2 @@
++define+AMP_CFG_PNR
+-f dv/store/store_tb.f

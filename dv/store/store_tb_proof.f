@@ -1,0 +1,2 @@
++define+AMP_CFG_PROOF
+-f dv/store/store_tb.f
