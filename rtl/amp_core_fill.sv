@@ -74,7 +74,6 @@ module amp_core_fill
     agg_qty_t   agg;
     order_rec_t rec;
     order_qty_t qty;
-    qty_t       leaves;  // open quantity of the head order
   } level_ctx_t;
 
   typedef enum logic [2:0] {
@@ -285,14 +284,13 @@ module amp_core_fill
   end
 
   always_comb begin
-    queue_in        = '0;
-    queue_in.level  = fetch_level_q[2];
-    queue_in.price  = fetch_price_q;
-    queue_in.ptr    = fetch_ptr_q;
-    queue_in.agg    = fetch_agg_q;
-    queue_in.rec    = rec_rdata;
-    queue_in.qty    = qty_rdata;
-    queue_in.leaves = qty_rdata.qty - qty_rdata.filled;
+    queue_in       = '0;
+    queue_in.level = fetch_level_q[2];
+    queue_in.price = fetch_price_q;
+    queue_in.ptr   = fetch_ptr_q;
+    queue_in.agg   = fetch_agg_q;
+    queue_in.rec   = rec_rdata;
+    queue_in.qty   = qty_rdata;
   end
 
   assign queue_push = fetch_valid_q[2];
@@ -333,7 +331,6 @@ module amp_core_fill
   handle_t next_q;
   order_rec_t next_rec_q;
   order_qty_t next_qty_q;
-  qty_t next_leaves_q;
   qty_t leaves_q;  // aggressor
   qty_t filled_q;
   qty_t fill_qty_q;
@@ -494,7 +491,7 @@ module amp_core_fill
       current_q        <= queue_q[0].ptr.head;
       current_rec_q    <= queue_q[0].rec;
       current_qty_q    <= queue_q[0].qty;
-      current_leaves_q <= queue_q[0].leaves;
+      current_leaves_q <= queue_q[0].qty.qty - queue_q[0].qty.filled;
     end else if (decide && step_q) begin
       agg_left_q <= agg_left_q - AggQtyWidth'(fill_qty_q);
       if (rest_full_q) begin
@@ -502,7 +499,7 @@ module amp_core_fill
         current_q        <= next_q;
         current_rec_q    <= next_rec_q;
         current_qty_q    <= next_qty_q;
-        current_leaves_q <= next_leaves_q;
+        current_leaves_q <= next_qty_q.qty - next_qty_q.filled;
       end else begin
         current_qty_q.filled <= current_qty_q.filled + fill_qty_q;
         current_leaves_q <= current_leaves_q - fill_qty_q;
@@ -518,7 +515,6 @@ module amp_core_fill
     if (step_q && phase == 2'd2) begin
       next_rec_q <= rec_rdata;
       next_qty_q <= qty_rdata;
-      next_leaves_q <= qty_rdata.qty - qty_rdata.filled;
     end
   end
 

@@ -40,33 +40,36 @@ package amp_core_pkg;
   // event as it travels through the book stages
   typedef struct packed {
     core_op_e          op;
-    logic              crossing;       // classified as crossing at issue
-    level_t            start_level;    // best opposite level at issue
-    level_t            limit_level;    // message level, or the band edge for a market order
+    logic              crossing;         // classified as crossing at issue
+    level_t            start_level;      // best opposite level at issue
+    level_t            limit_level;      // message level, or the band edge for a market order
     vevent_t           vev;
     bucket_stamp_t     stamp;
-    logic              closed;         // engine session closed
+    logic              closed;           // engine session closed
     dir_resp_t         dir;
-    level_ptr_t        new_ptr;        // level of the message price
+    level_ptr_t        new_ptr;          // level of the message price
     logic              new_occupied;
     agg_qty_t          new_agg;
-    level_mrt_t        new_mrt;        // realigned
+    level_mrt_t        new_mrt;          // realigned
     order_rec_t        rec;
     order_qty_t        qty;
     handle_ptr_t       next;
     handle_ptr_t       prev;
     logic              mismatch;
     logic              same_level;
-    logic              qty_filled;     // new quantity at or below the filled quantity
-    logic              qty_lower;      // new quantity below the order quantity
+    logic              qty_filled;       // new quantity at or below the filled quantity
+    logic              qty_lower;        // new quantity below the order quantity
     qty_t              old_leaves;
     qty_t              new_leaves;
-    logic [QtyWidth:0] leaves_change;  // new minus old open quantity, two's complement
-    ts_t               age;
+    logic [QtyWidth:0] leaves_change;    // new minus old open quantity, two's complement
+    ts_t               entry_limit;      // latest eligible entry time
+    logic              limit_borrow;
+    logic              limit_underflow;
+    logic              eligible;
     price_t            old_price;
     core_action_e      action;
     reason_e           reason;
-    qty_t              leaves;         // open quantity of the event's order after fills
+    qty_t              leaves;           // open quantity of the event's order after fills
     qty_t              filled;
   } book_ev_t;
 

@@ -37,21 +37,25 @@ module amp_core_stage_lookup
     input  level_mrt_t  mrt_rdata,
 
     // minimum resting time
-    output ts_t                            mrt_stamp_ts,
-    input  bucket_stamp_t                  mrt_stamp,
-    output ts_t                            mrt_age_ts,
-    output ts_t                            mrt_age_entry_ts,
-    input  ts_t                            mrt_age,
-    output ts_t                            mrt_check_age,
-    output dwell_t                         mrt_check_dwell,
-    output mrt_mode_e                      mrt_check_mode,
-    input  logic                           mrt_check_eligible,
-    output level_mrt_t                     mrt_new_stored,
-    output logic                           mrt_new_occupied,
-    output bucket_stamp_t                  mrt_new_stamp,
-    output logic          [           4:0] mrt_new_clear_from,
-    output logic          [EpochWidth-1:0] mrt_new_epoch,
-    input  level_mrt_t                     mrt_new_aligned,
+    output ts_t                                    mrt_stamp_ts,
+    input  bucket_stamp_t                          mrt_stamp,
+    output logic          [        DwellWidth-1:0] mrt_limit_low_ts,
+    output dwell_t                                 mrt_limit_low_dwell,
+    input  logic          [          DwellWidth:0] mrt_limit_low,
+    output logic          [TsWidth-DwellWidth-1:0] mrt_limit_high_ts,
+    output logic                                   mrt_limit_high_borrow,
+    input  logic          [          DwellWidth:0] mrt_limit_high,
+    output ts_t                                    mrt_check_entry_ts,
+    output ts_t                                    mrt_check_limit,
+    output logic                                   mrt_check_underflow,
+    output mrt_mode_e                              mrt_check_mode,
+    input  logic                                   mrt_check_eligible,
+    output level_mrt_t                             mrt_new_stored,
+    output logic                                   mrt_new_occupied,
+    output bucket_stamp_t                          mrt_new_stamp,
+    output logic          [                   4:0] mrt_new_clear_from,
+    output logic          [        EpochWidth-1:0] mrt_new_epoch,
+    input  level_mrt_t                             mrt_new_aligned,
 
     // fill loop priming in stage 0
     output logic     prime_valid,
@@ -156,12 +160,25 @@ module amp_core_stage_lookup
   // ---------------------------------------------------------------------------
   // STAGE 1: LEVEL OF THE MESSAGE PRICE
   // ---------------------------------------------------------------------------
+  assign mrt_limit_low_ts    = event_q[1].vev.ev.ts[DwellWidth-1:0];
+  assign mrt_limit_low_dwell = event_q[1].vev.cfg.dwell;
+
   always_comb begin
-    event_d[1]        = event_q[1];
+    event_d[1] = event_q[1];
     event_d[1].closed = is_message[1] && !open_rd_data;
+    {event_d[1].limit_borrow, event_d[1].entry_limit[DwellWidth-1:0]} = mrt_limit_low;
   end
 
-  assign event_d[2]         = event_q[2];
+  // ---------------------------------------------------------------------------
+  // STAGE 2
+  // ---------------------------------------------------------------------------
+  assign mrt_limit_high_ts     = event_q[2].vev.ev.ts[TsWidth-1:DwellWidth];
+  assign mrt_limit_high_borrow = event_q[2].limit_borrow;
+
+  always_comb begin
+    event_d[2] = event_q[2];
+    {event_d[2].limit_underflow, event_d[2].entry_limit[TsWidth-1:DwellWidth]} = mrt_limit_high;
+  end
 
   // ---------------------------------------------------------------------------
   // STAGE 3: DIRECTORY RESPONSE AND ORDER READS
@@ -213,11 +230,12 @@ module amp_core_stage_lookup
   // ---------------------------------------------------------------------------
   // STAGE 4: ORDER CHECKS
   // ---------------------------------------------------------------------------
-  price_t level_offset;
-
-  assign mrt_age_ts       = event_q[4].vev.ev.ts;
-  assign mrt_age_entry_ts = rec_rdata.entry_ts;
-  assign level_offset     = price_t'(rec_rdata.level) * event_q[4].vev.cfg.tick;
+  // Only compares work on the records as read, the arithmetic follows in
+  // stage 5 from registers.
+  assign mrt_check_entry_ts  = rec_rdata.entry_ts;
+  assign mrt_check_limit     = event_q[4].entry_limit;
+  assign mrt_check_underflow = event_q[4].limit_underflow;
+  assign mrt_check_mode      = event_q[4].vev.cfg.mrt_mode;
 
   always_comb begin
     event_d[4] = event_q[4];
@@ -226,15 +244,12 @@ module amp_core_stage_lookup
       event_d[4].qty = qty_rdata;
       event_d[4].next = lnext_rdata;
       event_d[4].prev = lprev_rdata;
-      event_d[4].age = mrt_age;
+      event_d[4].eligible = mrt_check_eligible;
       event_d[4].mismatch   = rec_rdata.instrument != event_q[4].vev.instrument ||
                               rec_rdata.side != event_q[4].vev.ev.msg.side[0];
       event_d[4].same_level = rec_rdata.level == event_q[4].limit_level;
       event_d[4].qty_filled = event_q[4].vev.ev.msg.qty <= qty_rdata.filled;
       event_d[4].qty_lower = event_q[4].vev.ev.msg.qty < qty_rdata.qty;
-      event_d[4].old_leaves = qty_rdata.qty - qty_rdata.filled;
-      event_d[4].new_leaves = event_q[4].vev.ev.msg.qty - qty_rdata.filled;
-      event_d[4].old_price = level_offset;
     end
   end
 
@@ -245,12 +260,13 @@ module amp_core_stage_lookup
   core_action_e action;
   reason_e      reason;
   logic         mrt_blocks;
+  qty_t         old_leaves;
+  qty_t         new_leaves;
 
-  assign decide_in       = event_q[5];
-  assign mrt_check_age   = decide_in.age;
-  assign mrt_check_dwell = decide_in.vev.cfg.dwell;
-  assign mrt_check_mode  = decide_in.vev.cfg.mrt_mode;
-  assign mrt_blocks      = !mrt_check_eligible;
+  assign decide_in  = event_q[5];
+  assign mrt_blocks = !decide_in.eligible;
+  assign old_leaves = decide_in.qty.qty - decide_in.qty.filled;
+  assign new_leaves = decide_in.vev.ev.msg.qty - decide_in.qty.filled;
 
   always_comb begin
     action = ACT_NONE;
@@ -324,19 +340,21 @@ module amp_core_stage_lookup
     event_d[5]               = decide_in;
     event_d[5].action        = action;
     event_d[5].reason        = reason;
-    event_d[5].old_price     = decide_in.old_price + decide_in.vev.cfg.band_low;
-    event_d[5].leaves_change = {1'b0, decide_in.new_leaves} - {1'b0, decide_in.old_leaves};
+    event_d[5].old_leaves    = old_leaves;
+    event_d[5].new_leaves    = new_leaves;
+    event_d[5].old_price     = price_t'(decide_in.rec.level) * decide_in.vev.cfg.tick;
+    event_d[5].leaves_change = {1'b0, decide_in.vev.ev.msg.qty} - {1'b0, decide_in.qty.qty};
     unique case (decide_in.op)
       OP_NEW: begin
         event_d[5].leaves = decide_in.vev.ev.msg.qty;
         event_d[5].filled = '0;
       end
       OP_CANCEL: begin
-        event_d[5].leaves = decide_in.old_leaves;
+        event_d[5].leaves = old_leaves;
         event_d[5].filled = decide_in.qty.filled;
       end
       OP_REPLACE: begin
-        event_d[5].leaves = decide_in.new_leaves;
+        event_d[5].leaves = new_leaves;
         event_d[5].filled = decide_in.qty.filled;
       end
       default: begin

@@ -118,7 +118,9 @@ module amp_core_stage_update
       event_q[0]  <= decided_event;
       event_q[1]  <= event_6_out;
       update_q[1] <= update_d;
-      for (int k = 2; k < UpdateStages; k++) begin
+      event_q[2]  <= event_q[1];
+      update_q[2] <= update_7;
+      for (int k = 3; k < UpdateStages; k++) begin
         event_q[k]  <= event_q[k-1];
         update_q[k] <= update_q[k-1];
       end
@@ -196,44 +198,11 @@ module amp_core_stage_update
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 6: LEVEL RECORDS
+  // STAGE 6: NEW LEVEL RECORD
   // ---------------------------------------------------------------------------
-  level_ptr_t old_ptr_data;
-  agg_qty_t   old_agg_data;
-  level_mrt_t old_mrt_data;
-  logic       old_occupied_data;
-  level_ptr_t old_ptr_held_q;
-  agg_qty_t   old_agg_held_q;
-  level_mrt_t old_mrt_held_q;
-  logic       old_occupied_held_q;
-
-  // A crossing replace sits in stage 6 through its fill loop, so the old
-  // level data is held from its arrival cycle.
-  always_ff @(posedge clk) begin
-    if (fresh_q) begin
-      old_ptr_held_q      <= ptr_rdata;
-      old_agg_held_q      <= agg_rdata;
-      old_mrt_held_q      <= mrt_rdata;
-      old_occupied_held_q <= ptr_rd_occupied;
-    end
-  end
-
-  assign old_ptr_data       = fresh_q ? ptr_rdata : old_ptr_held_q;
-  assign old_agg_data       = fresh_q ? agg_rdata : old_agg_held_q;
-  assign old_mrt_data       = fresh_q ? mrt_rdata : old_mrt_held_q;
-  assign old_occupied_data  = fresh_q ? ptr_rd_occupied : old_occupied_held_q;
-
-  assign mrt_old_stored     = old_mrt_data;
-  assign mrt_old_occupied   = old_occupied_data;
-  assign mrt_old_stamp      = event_6.stamp;
-  assign mrt_old_clear_from = event_6.vev.cfg.mrt_clear_from;
-  assign mrt_old_epoch      = event_6.vev.cfg.mrt_epoch;
-
   level_ptr_t new_ptr;
   agg_qty_t   new_agg;
   level_mrt_t new_mrt;
-  level_ptr_t old_ptr;
-  agg_qty_t   old_agg;
 
   always_comb begin
     new_ptr = event_6.new_ptr;
@@ -255,12 +224,44 @@ module amp_core_stage_update
         new_mrt.bitmap[0] = 1'b1;
       end
     end
+  end
 
-    old_ptr       = old_ptr_data;
-    old_ptr.count = old_ptr_data.count - 1'b1;
-    old_ptr.head  = event_6.prev.valid ? old_ptr_data.head : event_6.next.handle;
-    old_ptr.tail  = event_6.next.valid ? old_ptr_data.tail : event_6.prev.handle;
-    old_agg       = old_agg_data - AggQtyWidth'(event_6.old_leaves);
+  // ---------------------------------------------------------------------------
+  // STAGE 7: OLD LEVEL RECORD
+  // ---------------------------------------------------------------------------
+  // The old level arrives in the first cycle of stage 6 and is held, since a
+  // crossing replace stays there through its fill loop. Stage 7 works on the
+  // held copy, so no arithmetic runs on the data as read.
+  level_ptr_t old_ptr_held_q;
+  agg_qty_t   old_agg_held_q;
+  level_mrt_t old_mrt_held_q;
+  logic       old_occupied_held_q;
+  update_t    update_7;
+
+  always_ff @(posedge clk) begin
+    if (fresh_q) begin
+      old_ptr_held_q      <= ptr_rdata;
+      old_agg_held_q      <= agg_rdata;
+      old_mrt_held_q      <= mrt_rdata;
+      old_occupied_held_q <= ptr_rd_occupied;
+    end
+  end
+
+  assign mrt_old_stored     = old_mrt_held_q;
+  assign mrt_old_occupied   = old_occupied_held_q;
+  assign mrt_old_stamp      = event_q[1].stamp;
+  assign mrt_old_clear_from = event_q[1].vev.cfg.mrt_clear_from;
+  assign mrt_old_epoch      = event_q[1].vev.cfg.mrt_epoch;
+
+  always_comb begin
+    update_7               = update_q[1];
+    update_7.old_ptr       = old_ptr_held_q;
+    update_7.old_ptr.count = old_ptr_held_q.count - 1'b1;
+    update_7.old_ptr.head  = event_q[1].prev.valid ? old_ptr_held_q.head : event_q[1].next.handle;
+    update_7.old_ptr.tail  = event_q[1].next.valid ? old_ptr_held_q.tail : event_q[1].prev.handle;
+    update_7.old_agg       = old_agg_held_q - AggQtyWidth'(event_q[1].old_leaves);
+    update_7.old_mrt       = mrt_old_aligned;
+    update_7.old_clear     = update_q[1].old_write && old_ptr_held_q.count == count_t'(1);
   end
 
   // ---------------------------------------------------------------------------
@@ -360,11 +361,7 @@ module amp_core_stage_update
     update_d = '0;
     update_d.handle = handle;
     update_d.append_late = move || requeue_links;
-    update_d.old_ptr = old_ptr;
-    update_d.old_agg = old_agg;
-    update_d.old_mrt = mrt_old_aligned;
     update_d.old_write = remove || move;
-    update_d.old_clear = (remove || move) && old_ptr.count == '0;
     update_d.new_ptr = new_ptr;
     update_d.new_agg = new_agg;
     update_d.rest_new = rest_new;
@@ -376,9 +373,10 @@ module amp_core_stage_update
 
   // the event record leaves stage 6 with the quantities after fills
   always_comb begin
-    event_6_out        = event_6;
-    event_6_out.leaves = leaves;
-    event_6_out.filled = filled;
+    event_6_out           = event_6;
+    event_6_out.leaves    = leaves;
+    event_6_out.filled    = filled;
+    event_6_out.old_price = event_6.old_price + event_6.vev.cfg.band_low;
   end
 
   // ---------------------------------------------------------------------------
@@ -404,13 +402,13 @@ module amp_core_stage_update
       ptr_wdata = new_ptr;
       agg_wdata = new_agg;
       mrt_wdata = new_mrt;
-    end else if (valid_q[1] && update_q[1].old_write) begin
+    end else if (valid_q[1] && update_7.old_write) begin
       level_wr_en = 1'b1;
       level_wr_addr =
           level_address(event_q[1].rec.instrument, event_q[1].rec.side, event_q[1].rec.level);
-      ptr_wdata = update_q[1].old_ptr;
-      agg_wdata = update_q[1].old_agg;
-      mrt_wdata = update_q[1].old_mrt;
+      ptr_wdata = update_7.old_ptr;
+      agg_wdata = update_7.old_agg;
+      mrt_wdata = update_7.old_mrt;
     end
   end
 
@@ -565,7 +563,7 @@ module amp_core_stage_update
       occ_push_req.instrument = event_6.vev.instrument;
       occ_push_req.side       = event_6.vev.ev.msg.side[0];
       occ_push_req.level      = event_6.limit_level;
-    end else if (valid_q[1] && update_q[1].old_clear) begin
+    end else if (valid_q[1] && update_7.old_clear) begin
       occ_push                = 1'b1;
       occ_push_req.op         = OCC_CLEAR;
       occ_push_req.instrument = event_q[1].rec.instrument;
@@ -604,8 +602,12 @@ module amp_core_stage_update
       for (int k = 1; k < UpdateStages; k++) begin
         if (valid_q[k] && update_q[k].item_count > 2'(k - 1)) begin
           item_valid = 1'b1;
-          item = build_item(update_q[k].items[k-1], event_q[k], update_q[k],
-                            update_q[k].item_count == 2'(k));
+          item = build_item(
+            update_q[k].items[k-1],
+            event_q[k],
+            k == 1 ? update_7 : update_q[k],
+            update_q[k].item_count == 2'(k)
+          );
         end
       end
     end

@@ -7,14 +7,18 @@ module amp_mrt
     input  bucket_shift_t bucket_shift,
     output bucket_stamp_t stamp,
 
-    // age of the order, a stage of its own
-    input  ts_t age_ts,
-    input  ts_t age_entry_ts,
-    output ts_t age,
+    // latest entry time that is eligible, low half in one stage, high half in the next
+    input  logic   [        DwellWidth-1:0] limit_low_ts,
+    input  dwell_t                          limit_low_dwell,
+    output logic   [          DwellWidth:0] limit_low,          // borrow and low half
+    input  logic   [TsWidth-DwellWidth-1:0] limit_high_ts,
+    input  logic                            limit_high_borrow,
+    output logic   [          DwellWidth:0] limit_high,         // underflow and high half
 
-    // eligibility from the registered age
-    input  ts_t       check_age,
-    input  dwell_t    check_dwell,
+    // eligibility of the order, the compare in a stage of its own
+    input  ts_t       check_entry_ts,
+    input  ts_t       check_limit,
+    input  logic      check_underflow,
     input  mrt_mode_e check_mode,
     output logic      check_eligible,
 
@@ -44,11 +48,13 @@ module amp_mrt
   // ---------------------------------------------------------------------------
   // ELIGIBILITY
   // ---------------------------------------------------------------------------
-  assign age = age_ts - age_entry_ts;
+  // The age test runs as entry ts <= event ts - dwell, so the 64-bit subtract
+  // happens early on event fields and the order record meets only a compare.
+  assign limit_low = {1'b0, limit_low_ts} - {1'b0, limit_low_dwell};
+  assign limit_high = {1'b0, limit_high_ts} - (DwellWidth + 1)'(limit_high_borrow);
 
   assign check_eligible = (check_mode == MRT_OFF) ||
-                          (check_age[TsWidth-1:DwellWidth] != '0) ||
-                          (check_age[DwellWidth-1:0] >= check_dwell);
+                          (!check_underflow && check_entry_ts <= check_limit);
 
   // ---------------------------------------------------------------------------
   // REALIGNMENT
