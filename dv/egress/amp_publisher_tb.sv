@@ -3,6 +3,7 @@
 
 module amp_publisher_tb;
   import amp_pkg::*;
+  import amp_egress_tb_pkg::*;
 
   localparam int unsigned NumSources = NumLanes + 1;  // lane queues, then the late queue
   localparam int unsigned LatencyLimit = 4;
@@ -63,31 +64,6 @@ module amp_publisher_tb;
       .pub_csr_report_level(report_level),
       .pub_csr_md_level    (md_level)
   );
-
-  // ---------------------------------------------------------------------------
-  // RANDOM SOURCE
-  // ---------------------------------------------------------------------------
-  // A private xorshift generator gives the same stimulus in every simulator.
-  logic [63:0] prng_state;
-
-  function automatic logic [31:0] rand32();
-    prng_state = prng_state ^ (prng_state << 13);
-    prng_state = prng_state ^ (prng_state >> 7);
-    prng_state = prng_state ^ (prng_state << 17);
-    return prng_state[31:0] ^ prng_state[63:32];
-  endfunction
-
-  function automatic logic [63:0] rand64();
-    return {rand32(), rand32()};
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
-    return low + (rand32() % (high - low + 1));
-  endfunction
 
   // ---------------------------------------------------------------------------
   // BYTE MODEL
@@ -202,11 +178,6 @@ module amp_publisher_tb;
   int unsigned             latency_probes;
   int unsigned             rr_next;
   int unsigned             book_stall_cycles;
-
-  function automatic void fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
-  endfunction
 
   // clears every queue and model counter, as after a reset of the block
   function automatic void model_reset();
@@ -544,8 +515,7 @@ module amp_publisher_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
-    prng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
-    void'(rand32());
+    seed_random(seed);
 
     rpt_ready_percent  = 100;
     md_ready_percent   = 100;

@@ -1,4 +1,5 @@
 rtl/amp_pkg.sv
+dv/egress/amp_egress_tb_pkg.sv
 rtl/amp_fifo.sv
 rtl/amp_fifo_sva.sv
 rtl/amp_publisher_beats.sv
