@@ -82,6 +82,7 @@ module amp_core_stage_update
   book_ev_t     event_q                                         [    UpdateStages];
   update_t      update_q                                        [1:UpdateStages-1];
   update_t      update_d;
+  update_t      update_7;
   book_ev_t     event_6;
   book_ev_t     event_6_out;
   logic         fresh_q;  // first cycle of the event in stage 6
@@ -236,7 +237,6 @@ module amp_core_stage_update
   agg_qty_t   old_agg_held_q;
   level_mrt_t old_mrt_held_q;
   logic       old_occupied_held_q;
-  update_t    update_7;
 
   always_ff @(posedge clk) begin
     if (fresh_q) begin
