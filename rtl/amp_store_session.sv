@@ -28,8 +28,14 @@ module amp_store_session
   localparam int unsigned BitmapDepth = 2 ** (LaneWidth + BitmapWordWidth);
   localparam int unsigned BitmapAddrWidth = LaneWidth + BitmapWordWidth;
 
-  typedef logic [BitmapAddrWidth-1:0] bitmap_addr_t;
-  typedef logic [BitmapWordBits-1:0] bitmap_word_t;
+  typedef logic [BitmapAddrWidth-1:0] lane_addr_t;
+  typedef logic [BitmapWordBits-1:0] lane_flags_t;
+
+  // one word per lane and group of sessions: open flags and order-holding flags
+  typedef struct packed {
+    lane_flags_t open_flags;
+    lane_flags_t order_flags;
+  } lane_word_t;
 
   // table word: the entry plus the tail's scope, so an append needs no link read
   typedef struct packed {
@@ -48,14 +54,12 @@ module amp_store_session
     logic          sprev_we;
     handle_t       sprev_addr;
     session_link_t sprev_data;
-    logic          bitmap_we;
-    bitmap_addr_t  bitmap_addr;
-    bitmap_word_t  bitmap_data;
-    logic          open_we;
-    logic          open_data;
+    logic          lane_we;
+    lane_addr_t    lane_addr;
+    lane_word_t    lane_data;
   } pending_write_t;
 
-  function automatic bitmap_addr_t bitmap_addr_of(input gsession_t session);
+  function automatic lane_addr_t lane_addr_of(input gsession_t session);
     logic [LaneSessionWidth-1:0] local_session;
     lane_t lane;
     local_session = session[LaneSessionWidth-1:0];
@@ -63,8 +67,8 @@ module amp_store_session
     return {lane, BitmapWordWidth'((LaneSessionWidth + 1)'(local_session) >> BitmapBitWidth)};
   endfunction
 
-  function automatic bitmap_word_t bitmap_bit_of(input logic [BitmapBitWidth-1:0] index);
-    return bitmap_word_t'(1) << index;
+  function automatic lane_flags_t lane_flag_of(input logic [BitmapBitWidth-1:0] index);
+    return lane_flags_t'(1) << index;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -185,14 +189,10 @@ module amp_store_session
   handle_t       sprev_addr;
   session_link_t sprev_wdata;
   session_link_t sprev_rdata;
-  logic          bitmap_en;
-  logic          bitmap_we;
-  bitmap_addr_t  bitmap_addr;
-  bitmap_word_t  bitmap_wdata;
-  bitmap_word_t  bitmap_rdata;
-  logic          open_we;
-  gsession_t     open_addr;
-  logic          open_wdata;
+  logic          lane_en;
+  logic          lane_we;
+  lane_addr_t    lane_addr;
+  lane_word_t    lane_rdata;
   logic          issue_link;
   logic          issue_unlink;
 
@@ -259,32 +259,18 @@ module amp_store_session
     end
   end
 
-  // session bitmap words, which read as zero while their summary bit is clear
+  // lane words, whose halves read as zero until written and while no session
+  // of the word holds orders
   always_comb begin
-    bitmap_en = 1'b0;
-    bitmap_we = 1'b0;
-    bitmap_addr = bitmap_addr_of(queue_req.session);
-    bitmap_wdata = write_q.bitmap_data;
+    lane_en   = 1'b0;
+    lane_we   = 1'b0;
+    lane_addr = lane_addr_of(queue_req.session);
     if (write_go) begin
-      bitmap_en   = write_q.bitmap_we;
-      bitmap_we   = 1'b1;
-      bitmap_addr = write_q.bitmap_addr;
-    end else if (issue_link || issue_unlink) begin
-      bitmap_en = 1'b1;
-    end
-  end
-
-  // open flags, a copy beside the table so the flag read port never waits
-  always_comb begin
-    open_we = 1'b0;
-    open_addr = write_q.stab_addr;
-    open_wdata = write_q.open_data;
-    if (!sweep_done) begin
-      open_we = 1'b1;
-      open_addr = sweep_addr_q;
-      open_wdata = 1'b0;
-    end else if (write_go) begin
-      open_we = write_q.open_we;
+      lane_en   = write_q.lane_we;
+      lane_we   = 1'b1;
+      lane_addr = write_q.lane_addr;
+    end else if (issue) begin
+      lane_en = 1'b1;
     end
   end
 
@@ -326,27 +312,14 @@ module amp_store_session
 
   amp_ram_sp #(
       .Depth(BitmapDepth),
-      .Width(BitmapWordBits)
-  ) u_bitmap_ram (
+      .Width($bits(lane_word_t))
+  ) u_lane_ram (
       .clk(clk),
-      .en(bitmap_en),
-      .we(bitmap_we),
-      .addr(bitmap_addr),
-      .wdata(bitmap_wdata),
-      .rdata(bitmap_rdata)
-  );
-
-  amp_ram_1r1w #(
-      .Depth(SessionCount),
-      .Width(1)
-  ) u_open_ram (
-      .clk(clk),
-      .rd_en(open_rd_en),
-      .rd_addr(open_rd_session),
-      .rd_data(open_rd_data),
-      .wr_en(open_we),
-      .wr_addr(open_addr),
-      .wr_data(open_wdata)
+      .en(lane_en),
+      .we(lane_we),
+      .addr(lane_addr),
+      .wdata(write_q.lane_data),
+      .rdata(lane_rdata)
   );
 
   assign snext_rd_data = snext_rdata;
@@ -359,26 +332,30 @@ module amp_store_session
   // held copy after that. The pending write of the previous request is
   // forwarded by session, handle and bitmap word, because it lands after
   // this request's reads.
-  logic [BitmapDepth-1:0] summary_q;  // bitmap word holds a set bit
+  logic [BitmapDepth-1:0] summary_q;  // a session of the word holds orders
+  logic [BitmapDepth-1:0] open_written_q;  // open flags of the word written since reset
   stab_word_t    held_stab_q;
   session_link_t held_next_q;
   session_link_t held_prev_q;
-  bitmap_word_t  held_bitmap_q;
+  lane_word_t    held_lane_q;
   stab_word_t    cur_stab;
   session_link_t cur_next;
   session_link_t cur_prev;
-  bitmap_word_t  cur_bitmap;
-  bitmap_addr_t  read_bitmap_addr;
+  lane_word_t    cur_lane;
+  lane_addr_t    read_lane_addr;
+  logic [BitmapBitWidth-1:0] read_flag_index;
 
-  assign read_bitmap_addr = bitmap_addr_of(read_req_q.session);
+  assign read_lane_addr  = lane_addr_of(read_req_q.session);
+  assign read_flag_index = read_req_q.session[BitmapBitWidth-1:0];
 
   always_comb begin
-    cur_stab   = read_fresh_q ? stab_rdata : held_stab_q;
-    cur_next   = read_fresh_q ? snext_rdata : held_next_q;
-    cur_prev   = read_fresh_q ? sprev_rdata : held_prev_q;
-    cur_bitmap = held_bitmap_q;
+    cur_stab = read_fresh_q ? stab_rdata : held_stab_q;
+    cur_next = read_fresh_q ? snext_rdata : held_next_q;
+    cur_prev = read_fresh_q ? sprev_rdata : held_prev_q;
+    cur_lane = held_lane_q;
     if (read_fresh_q) begin
-      cur_bitmap = summary_q[read_bitmap_addr] ? bitmap_rdata : '0;
+      cur_lane.open_flags  = open_written_q[read_lane_addr] ? lane_rdata.open_flags : '0;
+      cur_lane.order_flags = summary_q[read_lane_addr] ? lane_rdata.order_flags : '0;
     end
     if (write_valid_q) begin
       if (write_q.stab_addr == read_req_q.session) begin
@@ -390,18 +367,18 @@ module amp_store_session
       if (write_q.sprev_we && (write_q.sprev_addr == read_req_q.handle)) begin
         cur_prev = write_q.sprev_data;
       end
-      if (write_q.bitmap_we && (write_q.bitmap_addr == read_bitmap_addr)) begin
-        cur_bitmap = write_q.bitmap_data;
+      if (write_q.lane_we && (write_q.lane_addr == read_lane_addr)) begin
+        cur_lane = write_q.lane_data;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
-      held_stab_q   <= cur_stab;
-      held_next_q   <= cur_next;
-      held_prev_q   <= cur_prev;
-      held_bitmap_q <= cur_bitmap;
+      held_stab_q <= cur_stab;
+      held_next_q <= cur_next;
+      held_prev_q <= cur_prev;
+      held_lane_q <= cur_lane;
     end
   end
 
@@ -410,16 +387,15 @@ module amp_store_session
     handle_ptr_t self_ptr;
     handle_ptr_t prev_ptr;
     handle_ptr_t next_ptr;
-    self_ptr               = '{valid: 1'b1, handle: read_req_q.handle};
-    prev_ptr               = cur_prev.ptr;
-    next_ptr               = cur_next.ptr;
+    self_ptr             = '{valid: 1'b1, handle: read_req_q.handle};
+    prev_ptr             = cur_prev.ptr;
+    next_ptr             = cur_next.ptr;
 
-    read_write             = '0;
-    read_write.stab_addr   = read_req_q.session;
-    read_write.stab_data   = cur_stab;
-    read_write.bitmap_addr = read_bitmap_addr;
-    read_write.bitmap_data = cur_bitmap;
-    read_write.open_data   = (read_req_q.op == SESS_OPEN);
+    read_write           = '0;
+    read_write.stab_addr = read_req_q.session;
+    read_write.stab_data = cur_stab;
+    read_write.lane_addr = read_lane_addr;
+    read_write.lane_data = cur_lane;
 
     unique case (read_req_q.op)
       SESS_LINK: begin
@@ -427,9 +403,8 @@ module amp_store_session
         read_write.sprev_addr = read_req_q.handle;
         if (cur_stab.fields.count == '0) begin
           read_write.stab_data.fields.head = self_ptr;
-          read_write.bitmap_we = 1'b1;
-          read_write.bitmap_data = cur_bitmap |
-              bitmap_bit_of(read_req_q.session[BitmapBitWidth-1:0]);
+          read_write.lane_we = 1'b1;
+          read_write.lane_data.order_flags = cur_lane.order_flags | lane_flag_of(read_flag_index);
         end else begin
           read_write.snext_we = 1'b1;
           read_write.snext_addr = cur_stab.fields.tail.handle;
@@ -475,28 +450,65 @@ module amp_store_session
         end
         read_write.stab_data.fields.count = cur_stab.fields.count - 1'b1;
         if (cur_stab.fields.count == count_t'(1)) begin
-          read_write.bitmap_we = 1'b1;
-          read_write.bitmap_data =
-              cur_bitmap & ~bitmap_bit_of(read_req_q.session[BitmapBitWidth-1:0]);
+          read_write.lane_we = 1'b1;
+          read_write.lane_data.order_flags = cur_lane.order_flags & ~lane_flag_of(read_flag_index);
         end
       end
 
       default: begin
-        read_write.open_we = 1'b1;
+        read_write.lane_we = 1'b1;
+        if (read_req_q.op == SESS_OPEN) begin
+          read_write.lane_data.open_flags = cur_lane.open_flags | lane_flag_of(read_flag_index);
+        end else begin
+          read_write.lane_data.open_flags = cur_lane.open_flags & ~lane_flag_of(read_flag_index);
+        end
         read_write.stab_data.fields.open = (read_req_q.op == SESS_OPEN);
       end
     endcase
   end
 
   // ---------------------------------------------------------------------------
-  // BITMAP SUMMARY
+  // LANE WORD FLAGS
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      summary_q <= '0;
-    end else if (write_go && write_q.bitmap_we) begin
-      summary_q[write_q.bitmap_addr] <= |write_q.bitmap_data;
+      summary_q      <= '0;
+      open_written_q <= '0;
+    end else if (write_go && write_q.lane_we) begin
+      summary_q[write_q.lane_addr]      <= |write_q.lane_data.order_flags;
+      open_written_q[write_q.lane_addr] <= 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // OPEN FLAG READS
+  // ---------------------------------------------------------------------------
+  // A copy of the open flags with a read port of its own, so flag reads never
+  // wait. It is written with the lane word and reads as zero until then.
+  lane_flags_t                      open_flags_data;
+  logic                             open_written_rd_q;
+  logic        [BitmapBitWidth-1:0] open_bit_q;
+
+  amp_ram_1r1w #(
+      .Depth(BitmapDepth),
+      .Width(BitmapWordBits)
+  ) u_open_ram (
+      .clk(clk),
+      .rd_en(open_rd_en),
+      .rd_addr(lane_addr_of(open_rd_session)),
+      .rd_data(open_flags_data),
+      .wr_en(write_go && write_q.lane_we),
+      .wr_addr(write_q.lane_addr),
+      .wr_data(write_q.lane_data.open_flags)
+  );
+
+  always_ff @(posedge clk) begin
+    if (open_rd_en) begin
+      open_written_rd_q <= open_written_q[lane_addr_of(open_rd_session)];
+      open_bit_q        <= open_rd_session[BitmapBitWidth-1:0];
+    end
+  end
+
+  assign open_rd_data = open_written_rd_q && open_flags_data[open_bit_q];
 
 endmodule

@@ -383,8 +383,8 @@ module amp_order_store_tb;
     end
 
     // bitmap writes, kept for the comparison at idle
-    if (dut.u_session.bitmap_en && dut.u_session.bitmap_we) begin
-      bitmap_mirror[dut.u_session.bitmap_addr] = dut.u_session.bitmap_wdata;
+    if (dut.u_session.lane_en && dut.u_session.lane_we) begin
+      bitmap_mirror[dut.u_session.lane_addr] = dut.u_session.write_q.lane_data.order_flags;
     end
 
     if (!sess_idle) begin
