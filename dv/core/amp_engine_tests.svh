@@ -217,9 +217,8 @@ endtask
 // random mix with crossing orders on a few instruments
 // random orders, cancels and replaces that often cross, on a few instruments
 task automatic random_traffic(int n_events, int instruments);
-  ts_t   t;
-  int    spread;
-  coid_t live[$];
+  ts_t t;
+  int  spread;
   spread = NumLevels < 32 ? NumLevels / 2 : 30;
   t = last_ts + 100;
   for (int n = 0; n < n_events; n++) begin
@@ -239,27 +238,24 @@ task automatic random_traffic(int n_events, int instruments);
     price = Mid - spread / 2 + $urandom_range(spread) + (side ? 2 : -2);
     if (price < 1000) price = 1000;
     if (price > BandHigh) price = BandHigh;
-    if (kind < 55 || live.size() == 0) begin
+    if (kind < 50 || model.orders.size() == 0) begin
       order_type_e order_type;
       int r;
       r = $urandom_range(99);
       order_type = r < 80 ? ORD_LIMIT : r < 88 ? ORD_IOC : r < 95 ? ORD_FOK : ORD_MARKET;
       coid = {16'(lane), 16'(session), 8'(instrument), 1'(side), 23'($urandom_range(n_events))};
       add(lane, session, coid, instrument, side, order_type, price, 1 + $urandom_range(30), t);
-      if (order_type == ORD_LIMIT) live.push_back(coid);
     end else begin
-      int pick;
-      pick = $urandom_range(live.size() - 1);
-      coid = live[pick];
-      lane = int'(coid[63:48]);
-      session = int'(coid[47:32]);
-      instrument = int'(coid[31:24]);
-      side = int'(coid[23]);
+      // a resting order of the model, or now and then one that is gone
+      int ids[$];
+      order_t o;
+      foreach (model.orders[id]) ids.push_back(id);
+      o = model.orders[ids[$urandom_range(ids.size()-1)]];
+      if ($urandom_range(19) == 0) o.coid = o.coid ^ 64'h1;
       if (kind < 80) begin
-        cancel(lane, session, coid, instrument, side, t);
-        live.delete(pick);
+        cancel(o.lane, o.session, o.coid, o.instrument, o.side, t);
       end else begin
-        replace(lane, session, coid, instrument, side, price, 1 + $urandom_range(40), t);
+        replace(o.lane, o.session, o.coid, o.instrument, o.side, price, 1 + $urandom_range(40), t);
       end
     end
   end
