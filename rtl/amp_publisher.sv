@@ -48,6 +48,17 @@ module amp_publisher
   // ---------------------------------------------------------------------------
   // INPUT STEERING
   // ---------------------------------------------------------------------------
+  // init_done is taken through a flop, which keeps it off the grant paths.
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done;
+    end
+  end
+
   logic          report_in_ready;
   logic          md_in_ready;
   logic          book_take;
@@ -56,7 +67,7 @@ module amp_publisher
   logic          md_push;
   report_entry_t report_in;
 
-  assign book_ready          = init_done && report_in_ready && md_in_ready;
+  assign book_ready          = init_done_q && report_in_ready && md_in_ready;
   assign book_take           = book_valid && book_ready;
   assign report_push         = book_take && (!book.is_md || (book.last && event_open));
   assign md_push             = book_take && book.is_md;
@@ -98,7 +109,7 @@ module amp_publisher
   amp_publisher_merge u_merge (
       .clk             (clk),
       .rst_n           (rst_n),
-      .init_done       (init_done),
+      .init_done       (init_done_q),
       .engine_valid    (report_out_valid),
       .engine_ready    (report_out_ready),
       .engine_end_token(report_out.end_token),
@@ -157,17 +168,16 @@ module amp_publisher
     return bytes;
   endfunction
 
-  assign md_load_valid = md_out_valid && init_done;
+  assign md_load_valid = md_out_valid && init_done_q;
   assign md_out_ready  = md_load_valid && md_load_ready;
   assign md_load_data  = md_bytes(md_out, md_seq);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      md_seq <= seq_t'(1);
-    end else if (md_out_ready) begin
-      md_seq <= md_seq + 1'b1;
-    end
-  end
+  amp_publisher_seq u_md_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (md_out_ready),
+      .seq  (md_seq)
+  );
 
   amp_publisher_beats #(
       .BeatWidth(MdDataWidth)

@@ -27,6 +27,7 @@ module amp_publisher_merge
 
   localparam int unsigned NumSources = NumLanes + 1;  // lane queues, then the late queue
   localparam int unsigned SourceWidth = $clog2(NumSources);
+  localparam int unsigned SourceSlots = 1 << SourceWidth;  // padded to a power of two
   localparam int unsigned ReportBits = ReportBytes * 8;
 
   typedef logic [SourceWidth-1:0] source_t;
@@ -77,11 +78,11 @@ module amp_publisher_merge
   // ---------------------------------------------------------------------------
   // REJECT ROUND ROBIN
   // ---------------------------------------------------------------------------
-  logic         [NumSources-1:0] reject_valid;
-  lane_reject_t                  reject_record  [NumSources];
-  source_t                       rr_pointer;
-  source_t                       reject_pick;
-  logic                          reject_pending;
+  logic         [SourceSlots-1:0] reject_valid;
+  lane_reject_t                   reject_record  [SourceSlots];
+  source_t                        rr_pointer;
+  source_t                        reject_pick;
+  logic                           reject_pending;
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -90,6 +91,10 @@ module amp_publisher_merge
     end
     reject_valid[NumLanes]  = late_rej_valid && init_done;
     reject_record[NumLanes] = late_rej;
+    for (int slot = NumSources; slot < SourceSlots; slot++) begin
+      reject_valid[slot]  = 1'b0;
+      reject_record[slot] = '0;
+    end
   end
 
   // first waiting source at or after the pointer
@@ -178,21 +183,19 @@ module amp_publisher_merge
   end
 
   // SEQUENCE NUMBERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_seq <= seq_t'(1);
-    end else if (load_take && grant_engine) begin
-      report_seq <= report_seq + 1'b1;
-    end
-  end
+  amp_publisher_seq u_report_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (load_take && grant_engine),
+      .seq  (report_seq)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reject_seq <= seq_t'(1);
-    end else if (load_take && grant_reject) begin
-      reject_seq <= reject_seq + 1'b1;
-    end
-  end
+  amp_publisher_seq u_reject_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (load_take && grant_reject),
+      .seq  (reject_seq)
+  );
 
   // ---------------------------------------------------------------------------
   // OUTPUT
