@@ -54,10 +54,10 @@ offset name                 access reset     fields
 0x0104 SKEW_BOUND           RW     1,000,000 future skew bound of the lane checks in ns
 0x0108 LANE_TIMEOUT         RW     4,000     lane timeout in cycles
 0x010C CANCEL_ON_DISCONNECT RW     0         one bit per lane [7:0]
-0x0110 LANE_ENABLE          RW     0xFF      one bit per lane [7:0]
+0x0110 LANE_ENABLE          RW     all ones  one bit per lane [7:0]
 ====== ==================== ====== ========= ============================================
 
-A hold window outside 64 to 16,384 ns is refused. The lane checkers and the
+The lane checkers and the
 sequencer use a new setting from the cycle after the apply cycle. Lane bits
 above the number of lanes are reserved.
 
