@@ -24,37 +24,46 @@ module amp_ladder_occupancy
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  logic        [OccDepth-1:0] summary_q;  // word holds a set bit
-  best_t                      best_bid_q                         [NumInstruments];
-  best_t                      best_ask_q                         [NumInstruments];
+  logic          [OccDepth-1:0] summary_q;  // word holds a set bit
+  best_t                        best_bid_q                         [NumInstruments];
+  best_t                        best_ask_q                         [NumInstruments];
 
-  // set or clear, one cycle after acceptance
-  logic                       s1_valid_q;
-  occ_req_t                   s1_q;
+  // set or clear, one cycle after acceptance, with the best level and the
+  // summary bits of its side as they were at acceptance
+  logic                         s1_valid_q;
+  occ_req_t                     s1_q;
+  best_t                        s1_best_q;
+  side_summary_t                s1_summary_q;
+
+  // best price written in the previous cycle
+  logic                         last_best_valid_q;
+  instr_t                       last_best_instrument_q;
+  logic                         last_best_side_q;
+  best_t                        last_best_q;
 
   // best level emptied, search one cycle later
-  logic                       s2_valid_q;
-  instr_t                     s2_instrument_q;
-  logic                       s2_side_q;
-  word_index_t                s2_word_q;
-  occ_word_t                  s2_new_word_q;
-  logic                       s2_other_found_q;
-  word_index_t                s2_other_word_q;
+  logic                         s2_valid_q;
+  instr_t                       s2_instrument_q;
+  logic                         s2_side_q;
+  word_index_t                  s2_word_q;
+  occ_word_t                    s2_new_word_q;
+  logic                         s2_other_found_q;
+  word_index_t                  s2_other_word_q;
 
-  logic                       last_write_valid_q;
-  occ_addr_t                  last_write_addr_q;
-  occ_word_t                  last_write_data_q;
+  logic                         last_write_valid_q;
+  occ_addr_t                    last_write_addr_q;
+  occ_word_t                    last_write_data_q;
 
   // ---------------------------------------------------------------------------
   // WORD COPY OF THE SET AND CLEAR PATH
   // ---------------------------------------------------------------------------
-  logic                       accept;
-  logic                       copy_rd_en;
-  occ_addr_t                  copy_rd_addr;
-  occ_word_t                  copy_rd_data;
-  logic                       s1_hit;
-  logic                       other_found;
-  word_index_t                other_word;
+  logic                         accept;
+  logic                         copy_rd_en;
+  occ_addr_t                    copy_rd_addr;
+  occ_word_t                    copy_rd_data;
+  logic                         s1_hit;
+  logic                         other_found;
+  word_index_t                  other_word;
 
   assign accept = occ_valid && occ_ready;
   assign occ_ready = !s1_hit;
@@ -86,9 +95,13 @@ module amp_ladder_occupancy
   // ---------------------------------------------------------------------------
   // STAGE 1: WORD UPDATE
   // ---------------------------------------------------------------------------
-  // A word written in the previous cycle is not yet in the RAM output, and a
-  // word whose summary bit is clear reads as zero.
+  // The best level and the summary bits were taken at acceptance, which keeps
+  // the wide selection by instrument out of this stage. A best level or word
+  // written in the cycle of the acceptance is patched in here. A word written
+  // in the previous cycle is not yet in the RAM output, and a word whose
+  // summary bit is clear reads as zero.
   occ_addr_t     s1_addr;
+  word_index_t   s1_word;
   occ_word_t     s1_old_word;
   occ_word_t     s1_mask;
   occ_word_t     s1_new_word;
@@ -98,16 +111,28 @@ module amp_ladder_occupancy
   side_summary_t s1_other_words;
 
   always_comb begin
-    s1_addr = occ_addr_of(s1_q.instrument, s1_q.side, word_of(s1_q.level));
+    s1_word = word_of(s1_q.level);
+    s1_addr = occ_addr_of(s1_q.instrument, s1_q.side, s1_word);
+
+    s1_best = s1_best_q;
+    if (last_best_valid_q && (last_best_instrument_q == s1_q.instrument) &&
+        (last_best_side_q == s1_q.side)) begin
+      s1_best = last_best_q;
+    end
+    s1_side_summary = s1_summary_q;
+    if (last_write_valid_q &&
+        (last_write_addr_q[OccAddrWidth-1:WordIndexWidth] == {s1_q.instrument, s1_q.side})) begin
+      s1_side_summary[last_write_addr_q[WordIndexWidth-1:0]] = |last_write_data_q;
+    end
+
     if (last_write_valid_q && (last_write_addr_q == s1_addr)) begin
       s1_old_word = last_write_data_q;
     end else begin
-      s1_old_word = summary_q[s1_addr] ? copy_rd_data : '0;
+      s1_old_word = s1_side_summary[s1_word] ? copy_rd_data : '0;
     end
     s1_mask = occ_word_t'(1) << s1_q.level[BitIndexWidth-1:0];
     s1_new_word = (s1_q.op == OCC_SET) ? (s1_old_word | s1_mask) : (s1_old_word & ~s1_mask);
 
-    s1_best = s1_q.side ? best_ask_q[s1_q.instrument] : best_bid_q[s1_q.instrument];
     if (!s1_best.valid) begin
       s1_better = 1'b1;
     end else if (s1_q.side) begin
@@ -116,9 +141,7 @@ module amp_ladder_occupancy
       s1_better = s1_q.level > s1_best.level;
     end
     s1_hit = s1_valid_q && (s1_q.op == OCC_CLEAR) && s1_best.valid && (s1_best.level == s1_q.level);
-
-    s1_side_summary = summary_q[occ_addr_of(s1_q.instrument, s1_q.side, '0)+:NumWords];
-    s1_other_words = s1_side_summary & ~(NumWords'(1) << word_of(s1_q.level));
+    s1_other_words = s1_side_summary & ~(side_summary_t'(1) << s1_word);
   end
 
   // next best word besides the one being cleared
@@ -153,7 +176,9 @@ module amp_ladder_occupancy
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      s1_q <= occ;
+      s1_q         <= occ;
+      s1_best_q    <= occ.side ? best_ask_q[occ.instrument] : best_bid_q[occ.instrument];
+      s1_summary_q <= summary_q[occ_addr_of(occ.instrument, occ.side, '0)+:NumWords];
     end
     if (s1_valid_q) begin
       last_write_addr_q <= s1_addr;
@@ -162,7 +187,7 @@ module amp_ladder_occupancy
     if (s1_hit) begin
       s2_instrument_q  <= s1_q.instrument;
       s2_side_q        <= s1_q.side;
-      s2_word_q        <= word_of(s1_q.level);
+      s2_word_q        <= s1_word;
       s2_new_word_q    <= s1_new_word;
       s2_other_found_q <= other_found;
       s2_other_word_q  <= other_word;
@@ -192,24 +217,47 @@ module amp_ladder_occupancy
   // ---------------------------------------------------------------------------
   // Stage 1 and stage 2 never hold work at once, because a best-level clear
   // in stage 1 blocks acceptance for that cycle.
+  logic   best_we;
+  instr_t best_instrument;
+  logic   best_side;
+  best_t  best_value;
+
+  always_comb begin
+    best_we         = s1_valid_q && (s1_q.op == OCC_SET) && s1_better;
+    best_instrument = s1_q.instrument;
+    best_side       = s1_q.side;
+    best_value      = '{valid: 1'b1, level: s1_q.level};
+    if (s2_valid_q) begin
+      best_we         = 1'b1;
+      best_instrument = s2_instrument_q;
+      best_side       = s2_side_q;
+      best_value      = s2_best;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned instrument = 0; instrument < NumInstruments; instrument++) begin
         best_bid_q[instrument] <= '0;
         best_ask_q[instrument] <= '0;
       end
-    end else if (s1_valid_q && (s1_q.op == OCC_SET) && s1_better) begin
-      if (s1_q.side) begin
-        best_ask_q[s1_q.instrument] <= '{valid: 1'b1, level: s1_q.level};
-      end else begin
-        best_bid_q[s1_q.instrument] <= '{valid: 1'b1, level: s1_q.level};
+      last_best_valid_q <= 1'b0;
+    end else begin
+      last_best_valid_q <= best_we;
+      if (best_we && best_side) begin
+        best_ask_q[best_instrument] <= best_value;
       end
-    end else if (s2_valid_q) begin
-      if (s2_side_q) begin
-        best_ask_q[s2_instrument_q] <= s2_best;
-      end else begin
-        best_bid_q[s2_instrument_q] <= s2_best;
+      if (best_we && !best_side) begin
+        best_bid_q[best_instrument] <= best_value;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (best_we) begin
+      last_best_instrument_q <= best_instrument;
+      last_best_side_q       <= best_side;
+      last_best_q            <= best_value;
     end
   end
 

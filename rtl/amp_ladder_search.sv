@@ -12,16 +12,22 @@ module amp_ladder_search
     input  logic               [OccDepth-1:0] summary,
     input  logic                              write_en,
     input  occ_addr_t                         write_addr,
-    input  occ_word_t                         write_data
+    input  occ_word_t                         write_data,
+    input  logic                              last_write_valid,
+    input  occ_addr_t                         last_write_addr,
+    input  occ_word_t                         last_write_data
 );
 
   // ---------------------------------------------------------------------------
   // REQUEST
   // ---------------------------------------------------------------------------
   // The words are read one cycle after the request, when every occupancy
-  // change accepted before the request is in the RAMs and the summary.
+  // change accepted before the request is in the RAMs. The summary bits of the
+  // side are taken with the request and the word written meanwhile is patched
+  // in, which keeps the selection by instrument out of the next stage.
   logic              s1_valid_q;
   level_search_req_t s1_q;
+  side_summary_t     s1_summary_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,7 +39,8 @@ module amp_ladder_search
 
   always_ff @(posedge clk) begin
     if (search_valid) begin
-      s1_q <= search_req;
+      s1_q         <= search_req;
+      s1_summary_q <= summary[occ_addr_of(search_req.instrument, search_req.side, '0)+:NumWords];
     end
   end
 
@@ -41,7 +48,6 @@ module amp_ladder_search
   // STAGE 1: SUMMARY AND WORD READS
   // ---------------------------------------------------------------------------
   word_index_t   s1_word;
-  occ_addr_t     s1_side_base;
   occ_addr_t     s1_own_addr;
   occ_addr_t     s1_next_addr;
   side_summary_t s1_side_summary;
@@ -54,10 +60,13 @@ module amp_ladder_search
 
   always_comb begin
     s1_word = word_of(s1_q.from_level);
-    s1_side_base = occ_addr_of(s1_q.instrument, s1_q.side, '0);
     s1_own_addr = occ_addr_of(s1_q.instrument, s1_q.side, s1_word);
     s1_next_addr = occ_addr_of(s1_q.instrument, s1_q.side, s1_next_word);
-    s1_side_summary = summary[s1_side_base+:NumWords];
+    s1_side_summary = s1_summary_q;
+    if (last_write_valid &&
+        (last_write_addr[OccAddrWidth-1:WordIndexWidth] == {s1_q.instrument, s1_q.side})) begin
+      s1_side_summary[last_write_addr[WordIndexWidth-1:0]] = |last_write_data;
+    end
     s1_own_mask = side_summary_t'(1) << s1_word;
     if (s1_q.side) begin
       s1_behind_words = s1_side_summary & ~(s1_own_mask - 1'b1) & ~s1_own_mask;
@@ -123,7 +132,7 @@ module amp_ladder_search
       s2_side_q       <= s1_q.side;
       s2_word_q       <= s1_word;
       s2_bit_q        <= s1_q.from_level[BitIndexWidth-1:0];
-      s2_own_live_q   <= summary[s1_own_addr];
+      s2_own_live_q   <= s1_side_summary[s1_word];
       s2_next_found_q <= s1_next_found;
       s2_next_word_q  <= s1_next_word;
     end
