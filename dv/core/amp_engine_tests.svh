@@ -368,6 +368,7 @@ task automatic test_throughput();
   seq_t crossing[$];
   real per_event;
   int n_events;
+  backpressure = 0;  // the measurements assume a consumer that is always ready
   setup_books(NumInstruments);
   if (!$value$plusargs("events=%d", n_events)) n_events = 4000;
   mix(n_events, 0, 0, first_core, last_core, first_seq, last_seq, crossing);
@@ -390,6 +391,7 @@ task automatic test_latency();
   longint gap;
   longint worst_gap;
   int fill_index;
+  backpressure = 0;  // the measurements assume a consumer that is always ready
   setup_books(NumInstruments);
   t = last_ts + 100;
   add(1, 0, 64'h1, 0, 1, ORD_LIMIT, 1200, 10, t + 1);
