@@ -167,6 +167,7 @@ module amp_csr_tb #(
   // mean a handshake on the next rising edge, because the block's ready signals come from
   // flops alone.
   int unsigned response_delay_max;
+  bit          write_skew_on;  // W may follow AW by up to three cycles
   int unsigned last_write_handshake;
   int unsigned last_read_handshake;
 
@@ -195,7 +196,7 @@ module amp_csr_tb #(
     bit data_done;
     int unsigned skew;
     logic [31:0] ignored;
-    skew = (rand32() % 4 == 0) ? rand_range(1, 3) : 0;
+    skew = (write_skew_on && rand32() % 4 == 0) ? rand_range(1, 3) : 0;
     @(negedge clk);
     s_awvalid = 1'b1;
     s_awaddr  = addr;
@@ -865,6 +866,7 @@ module amp_csr_tb #(
     check_unit_writes();
 
     // a write and a read offered in one cycle: the write goes first
+    write_skew_on = 1'b0;
     fork
       expect_write(RegSkewBound, 32'h1234_5678, Okay);
       begin
@@ -873,6 +875,7 @@ module amp_csr_tb #(
         if (data !== 32'h1234_5678 || resp !== Okay) fail("read overtook a write");
       end
     join
+    write_skew_on = 1'b1;
   endtask
 
   task automatic test_counters();
