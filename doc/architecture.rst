@@ -1,0 +1,137 @@
+=============================
+Amphibolite-ME architecture
+=============================
+
+Amphibolite-ME is one synchronous design on a single 400 MHz clock. The
+time-of-day bus and the AXI4-Lite port run on the same clock, so the block
+has no clock crossing. The external reset is asynchronous and active low, and
+is released through the reset synchronizer wrapper.
+
+Messages flow one way. Eight lane checkers validate the ingress streams and
+hand accepted messages to the fair sequencer. The sequencer releases one
+ordered stream of events, each with a sequence number and a timestamp that
+never decreases. Instrument control validates each event against its
+instrument, and the match core executes it against the book held by the
+order directory, the order store and the price ladder. The publisher turns
+the results into reports and market data. The control and status block
+holds the registers.
+
+.. code-block:: text
+
+   lanes 0..7 ──► amp_lane_checker ×8 ──► amp_sequencer ──► amp_instrument_ctrl
+                        │ rejects              │ late             │ validated events
+                        ▼                      ▼                  ▼
+                  amp_publisher ◄──────────────┴──────────── amp_match_core
+                    │       │                                  │   │   │   │
+                 reports  market data          amp_order_directory │   │ amp_mrt
+                                                  amp_order_store ─┘   │
+                                                     amp_price_ladder ─┘
+   AXI4-Lite ──► amp_csr (settings, shadow table, admin queue, counters)
+
+Units
+=====
+
+====================== ====== ================================================ ==========================================
+unit                   copies job                                              main state
+====================== ====== ================================================ ==========================================
+amp_lane_checker       8      framing, CRC-32, field and session checks,       1,024-entry session table, last timestamp,
+                              timestamp checks, reject reasons                 reject queue
+amp_sequencer          1      lane buffers, watermarks, liveness, hold         8 × 64-message buffers
+                              window, rank, sequence numbers, admin and
+                              time events
+amp_instrument_ctrl    1      live and shadow tables, commit, validation,      64-entry tables, reciprocals
+                              level index, directory hashes
+amp_order_directory    1      (lane, session, client order ID) to handle       2 banks × 8K sets × 4 ways, 8-entry CAM
+amp_order_store        1      order records, level links, session lists,       handle-indexed RAMs
+                              free list, engine session table
+amp_price_ladder       1      level records, occupancy bitmaps, best prices    level RAMs, summary flops
+amp_match_core         1      issue scoreboard, book stages, fill loop,        scoreboard, fill loop state
+                              order types, replace, reports
+amp_mrt                1      eligibility and level bitmap realignment         none
+amp_publisher          1      report and market-data formatting, numbering,    output FIFOs
+                              reject merge
+amp_csr                1      AXI4-Lite registers, counters, lane health,      registers
+                              admin queue
+amp_engine             1      wiring of the book units
+amp_top                1      wiring, reset synchronizer, initialization
+====================== ====== ================================================ ==========================================
+
+RAMs sit behind ``amp_ram_sp`` (single port) and ``amp_ram_1r1w`` wrappers.
+Arrays over 4,096 bits map to tiles of the ASAP7 fakeram macros, and smaller
+ones are flops. Every RAM has a one-cycle read.
+
+Reset and initialization
+========================
+
+Reset clears every control register and assumes nothing about RAM contents.
+After reset the lane session tables, the directory ways and the engine
+session table are swept clear, and every port stays closed until the sweep
+ends. Structures that do not need the sweep skip it. An occupancy word reads
+as zero while its summary bit is clear, the first order into an empty level
+rewrites the whole level record, and handles come from a high-water counter
+until the free list has entries.
+
+Event pipeline
+==============
+
+Events pass through three parts in sequence order.
+
+Validate
+   Instrument control reads the live table and checks state, price band,
+   tick, lot and maximum quantity. The level index is the price offset times
+   a reciprocal of the tick, checked by multiplying back, which also checks
+   the tick. The lot check works the same way. The commit computes both
+   reciprocals with a shift-subtract sequencer. Both directory hashes are
+   computed here too. Each event leaves with a copy of its instrument's
+   settings, so the book stages never read the live table. An admin event
+   waits here until the book stages are empty and then takes effect, so
+   events behind it see the new table and events ahead of it never do.
+
+Issue
+   A scoreboard holds an event while an earlier event still in the book
+   stages has the same instrument or the same directory set in either bank.
+   Barrier events wait for empty book stages and hold everything behind them
+   until they finish. These are crossing orders, admin events and time
+   events.
+
+Book stages
+   Directory lookup, order record read, checks, level read and write, link
+   writes, directory insert or delete and report requests. A directory entry
+   is written only for an order that rests and deleted only after the event
+   has passed every check. The session lists, the engine session table and
+   the per-lane session bitmap are touched only by the session unit of the
+   order store, which finishes each update before the next begins.
+
+Book state
+==========
+
+The ASAP7 fakeram macros are single-port without a write mask, so the order
+store is split by field into RAMs that are always written whole. These are
+the order record, the quantities, the level links (next and previous) and the
+session links (next and previous, with the order's instrument and side
+beside the link). The free list has its own RAM rather than being threaded
+through the level-next RAM, because the level-next port belongs to the fill
+loop.
+
+The price ladder keeps a pointer record (head, tail, count), an aggregate
+quantity and an MRT record per instrument, side and level, in separate RAMs.
+Occupancy is two-level, with summaries in flops and 32-bit words in RAM.
+Best bid and ask are held per instrument and searched again only when a
+best level empties.
+
+The directory is two-left hashed over two banks of four-way sets, with one
+RAM per way so that a delete writes only its own way. The overflow CAM has
+one entry per lane, so keys built to collide fill only their own lane's
+share.
+
+Minimum resting time
+====================
+
+Engine time is the timestamp of the event being executed. A bucket is
+engine time shifted right by the bucket shift. Each level keeps a 16-bit
+bitmap of buckets that may still hold ineligible orders, stamped with the
+bucket of its last update and realigned on every access. Bit ``k`` is
+cleared only when ``(k - 1) * bucket + 1 >= dwell``, because the youngest
+order of a bucket entered at its last nanosecond. A commit that raises the
+dwell or turns MRT on advances the instrument's MRT epoch, and a level record
+with an old epoch reads as all ones.

@@ -1,0 +1,191 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked only from the requirements and the plan. A second review later
+worked further cases through the plan. Each finding below gives the failing
+case, its severity, the fix now in the design or the reason for none, and the
+test or run that covers it. A test named here as not yet written is listed in
+the README's known issues.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - The report consumer stalls longer than the lane timeout, every lane buffer
+       fills, ingress stops, and every healthy lane times out and loses its orders.
+     - serious
+     - A lane's timeout counts only while its buffer is empty and the block is not
+       holding its ``tready`` low.
+     - ``seq_dr1_stall``
+   * - DR-2
+     - With one hash into 16K four-way sets the overflow CAM overflows at about
+       10,000 random orders, and a member can fill it with built collisions.
+     - serious
+     - Two-left hashing over two banks with fixed CRCs, one overflow entry per lane.
+     - ``dir_fill_random``, ``dir_full_set``
+   * - DR-3
+     - Deleting one way of a shared RAM word clobbered the other ways, and an
+       MRT-rejected cancel lost its directory entry.
+     - serious
+     - One RAM per way; entries written only for resting orders and deleted only
+       after every check passes.
+     - ``dir_delete_way``, ``core_mrt_reject_keeps``
+   * - DR-4
+     - A commit checked while an earlier order was still in the book stages gave an
+       outcome that depended on backpressure.
+     - serious
+     - Admin events wait for empty book stages; each event carries its
+       instrument's settings.
+     - ``front_admin_wait``, ``top_dr4``
+   * - DR-5
+     - STP cancels during an uncross leave the book crossed when it enters
+       continuous trading.
+     - serious
+     - The uncross repeats while the book crosses.
+     - not yet written (auction not built)
+   * - DR-6
+     - A bitmap cleared under a short dwell lets a mass cancel skip the check after
+       a commit raises the dwell; a bucket shift written mid-stream mis-slots
+       deferred cancels.
+     - serious
+     - Raising the dwell advances the instrument's MRT epoch, which makes every
+       level read as all ones; the bucket shift changes only by sequenced admin
+       command with the book and wheel empty.
+     - ``front_commit_checks``; the mass-cancel half not yet written
+   * - DR-7
+     - Back-to-back cancels of adjacent orders of one session read stale session
+       links and leave the list pointing at freed handles.
+     - serious
+     - Every session-list access happens in one session unit that finishes each
+       update before the next.
+     - ``store_session_adjacent``, ``core_dr7``
+   * - DR-8
+     - STP cancel-resting cancels an order younger than its dwell.
+     - serious
+     - Where the resting order is ineligible, STP cancels the aggressor instead.
+     - not yet written (STP not built)
+   * - DR-9
+     - With rank ``(lane - seq) mod 8`` two lanes that always tie always release in
+       the same order.
+     - serious
+     - The rank base stays fixed within a tie group and then moves past the first
+       lane of the previous group.
+     - ``seq_dr9_ties``
+   * - DR-10
+     - A stale candidate in the selection tree overtakes a message that arrived on
+       an idle lane during selection.
+     - serious
+     - Candidate, head flags and watermarks travel down the tree as one snapshot.
+     - ``seq_dr10_overtake``, Murphi pipeline model
+   * - DR-11
+     - Heartbeats at line rate take release slots from other lanes.
+     - serious
+     - Heartbeats only move watermarks; time events are sent only when idle at a
+       bucket crossing.
+     - ``seq_dr11_heartbeat_flood``
+   * - DR-12
+     - A mass cancel walks a 32K-order session list for one order on another
+       instrument.
+     - serious
+     - Walk the shorter of the session list and the instrument's queues; the bound
+       is stated.
+     - not yet written (mass cancel not built)
+   * - DR-13
+     - Lane rejects merged at timing-dependent places shift every later report
+       number.
+     - minor
+     - Lane and late rejects have their own sequence series.
+     - ``pub_merge``, ``top_dr13``
+   * - DR-14
+     - A mass cancel defers an order that already has a deferred cancel.
+     - minor
+     - Such orders are skipped and counted in the summary.
+     - not yet written (defer mode not built)
+   * - DR-15
+     - With 1,024 ns buckets and a 1,536 ns dwell, a bit was cleared one bucket early
+       and an order was cancelled at 1,025 ns old.
+     - minor
+     - Bit k is cleared only when ``(k - 1) * bucket + 1 >= dwell``.
+     - ``core_mrt_bitmap``
+   * - DR-16
+     - The RAM budget was understated.
+     - minor
+     - Budget corrected to about 25 Mbit.
+     - ``make synth`` macro count
+   * - DR-17
+     - The uncross scanned all 1,024 levels.
+     - minor
+     - Scan only from the best ask to the best bid.
+     - not yet written (auction not built)
+   * - DR-18
+     - A price-moving replace needed five occupancy RAM accesses.
+     - minor
+     - The just-written occupancy word feeds the best-price search directly.
+     - ``store_ladder_random``, ``top_throughput``
+   * - DR-19
+     - Latency margin to the 48-cycle target is thin.
+     - minor
+     - None needed; every stage on the path is counted.
+     - ``top_latency``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - A lane whose clock crawls sends a heartbeat every microsecond, each 1 ns later
+       than the last. It never times out and holds every other lane's orders back.
+     - serious
+     - A lane is also declared dead when its watermark alone has held back an
+       otherwise releasable candidate for the timeout.
+     - ``seq_slow_clock``
+   * - SR-2
+     - A full reject queue drops a healthy lane's ``tready`` during an egress stall;
+       its timeout runs out and its orders are cancelled.
+     - serious
+     - The timeout does not count while the block holds the lane's ``tready`` low.
+     - ``seq_stall_reject_queue``
+   * - SR-3
+     - A smaller bucket size makes an accepted dwell longer than 15 buckets, so a
+       deferred cancel fires one wheel turn early.
+     - serious
+     - A bucket-shift command is refused when any live dwell would exceed 15
+       buckets of the new size.
+     - ``front_shift_dwell``
+   * - SR-4
+     - A time event moves engine time past the last released message, and a later
+       message or admin command is then stamped earlier than it.
+     - serious
+     - Time events update the last released timestamp, which stamps admin events
+       and decides lateness.
+     - ``seq_time_event_late``
+   * - SR-5
+     - A nearly full book that turns over fills both candidate sets about once in a
+       thousand adds, and the eight overflow entries cannot hold the excess.
+     - serious
+     - Not fixed in this release; listed in the known issues.
+     - not yet written
+   * - SR-6
+     - A mass cancel of all instruments carried only one instrument's MRT settings.
+     - serious
+     - Walks read each order's live instrument settings.
+     - not yet written (mass cancel not built)

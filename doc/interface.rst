@@ -1,0 +1,624 @@
+======================================
+Amphibolite-ME interface specification
+======================================
+
+Amphibolite-ME is an exchange matching engine for up to 64 instruments. Eight
+gateway lanes deliver fixed 64-byte order messages, each stamped with the
+gateway's ingress time. The block checks every message, merges the lanes into
+one ordered stream by timestamp, executes that stream against a price-time
+order book and publishes execution reports and incremental market data.
+
+The book changes only through the ordered stream. The same ordered stream
+therefore always produces the same book, the same reports and the same market
+data, whatever the arrival cycles, the egress backpressure or the health of
+other lanes. This document says what is seen at the ports and registers. The
+microarchitecture is described in the Amphibolite-ME architecture notes.
+
+Sizes
+=====
+
+The design is one RTL source whose sizes are chosen by its file list.
+
+============================== ========== ============ ===========
+parameter                      full size  layout size  proof size
+============================== ========== ============ ===========
+lanes                          8          8            2
+instruments                    64         4            1
+price levels per side          512        512          8
+orders (handles)               32,768     2,048        16
+directory entries (2 banks)    65,536     4,096        16
+sessions per lane              1,024      1,024        4
+timer wheel entries            4,096      4,096        16
+lane buffer (messages)         64         64           4
+============================== ========== ============ ===========
+
+Timestamps are 64-bit nanoseconds, sequence numbers 48 bits, prices 32-bit
+two's complement in the instrument's price unit, quantities 32 bits unsigned
+and level aggregates 48 bits. Client order IDs are 64 bits and accounts 16.
+
+Ports
+=====
+
+All ports are synchronous to ``clk`` (400 MHz). The time-of-day bus is
+synchronous to the same clock, so there is no clock crossing.
+
+=================== ====== ========= =================================================
+port                dir    width     meaning
+=================== ====== ========= =================================================
+clk                 in     1         clock
+rst_n               in     1         asynchronous active-low reset, synchronized inside
+tod                 in     64        time of day in ns, never decreasing
+s_tvalid            in     8         ingress lane l valid
+s_tready            out    8         ingress lane l ready
+s_tdata             in     8 x 64    ingress lane l data
+s_tlast             in     8         ingress lane l last beat of a message
+rpt_tvalid          out    1         report stream valid
+rpt_tready          in     1         report stream ready
+rpt_tdata           out    256       report stream data
+rpt_tlast           out    1         second beat of a report
+md_tvalid           out    1         market-data stream valid
+md_tready           in     1         market-data stream ready
+md_tdata            out    128       market-data stream data
+md_tlast            out    1         second beat of a market-data message
+s_axil_*            \-     \-        AXI4-Lite slave, 16-bit address, 32-bit data
+init_done           out    1         initialization finished, ports open
+=================== ====== ========= =================================================
+
+The streams follow the AXI4-Stream rules. Data bytes are little-endian: byte
+``8k + j`` of an ingress message travels in ``tdata[8j+7:8j]`` of beat ``k``,
+and the report and market-data streams place byte 0 of each beat in
+``tdata[7:0]``. Multi-byte fields are little-endian. There is no ``tkeep``.
+Every beat is full.
+
+Reset and initialization
+========================
+
+``rst_n`` clears every control register of the block. RAM contents are
+unknown after reset and nothing depends on them. An initialization sweep then
+clears the valid state that lives in RAM (the lane session tables, the order
+directory and the engine session table). Until it ends, every ``s_tready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` is low and both
+egress ``tvalid`` outputs are low. ``init_done`` rises when the sweep ends,
+and the ports accept transfers from the next cycle.
+
+The block has one clock domain and one reset. A reset in mid-traffic drops
+every buffered message, order and report; the testbench models drop theirs
+too. No port accepts a transfer while ``rst_n`` is low or while
+``init_done`` is low.
+
+After initialization every instrument is halted with an all-zero live
+table, every engine session is closed, every lane session is disabled, the
+bucket shift is 10 (1,024 ns buckets) and every sequence number restarts at 1.
+
+Ingress messages
+================
+
+A message is 64 bytes in eight beats, with ``tlast`` on the eighth.
+
+====== ===== ======================== ===================================================
+offset bytes field                    values
+====== ===== ======================== ===================================================
+0      1     type                     1 new, 2 cancel, 3 replace, 4 mass cancel, 5 heartbeat
+1      1     order type               0 limit, 1 IOC, 2 FOK, 3 market
+2      1     side                     0 buy, 1 sell, 2 both (mass cancel only)
+3      1     instrument               0 to N-1, or 255 for all (mass cancel only)
+4      2     session                  0 to 1,023, within the lane
+6      2     reserved
+8      8     timestamp                gateway ingress time in ns
+16     8     client order ID          any value
+24     4     price                    two's complement
+28     4     quantity                 new total quantity for a replace
+32     28    reserved
+60     4     CRC-32                   over bytes 0 to 59
+====== ===== ======================== ===================================================
+
+The CRC is the CRC-32 of IEEE 802.3 (polynomial 0x04C11DB7, reflected, initial
+value and final XOR all ones), the value that zlib's ``crc32`` gives for bytes
+0 to 59. It is stored little-endian.
+
+Each type uses only some fields. Every field that a type does not use is
+reserved for it and must be zero, as are bytes 6, 7 and 32 to 59 in every type.
+
+=========== ===========================================================================
+type        fields used
+=========== ===========================================================================
+new         order type, side, instrument, session, timestamp, client order ID, price, quantity
+cancel      side, instrument, session, timestamp, client order ID
+replace     side, instrument, session, timestamp, client order ID, price, quantity
+mass cancel side, instrument, session, timestamp
+heartbeat   timestamp
+=========== ===========================================================================
+
+The price of a market order is a used field but is neither checked nor used.
+
+Lane checks
+===========
+
+Each lane has its own checker, which takes one beat per cycle and never waits
+on another lane. Checks run in the order of the table, and the first one that
+fails gives the message's only reason code.
+
+==== ================= =======================================================================
+code name              a message is rejected when
+==== ================= =======================================================================
+1    TRUNCATED         ``tlast`` arrives before the eighth beat
+2    OVERLONG          the eighth beat has no ``tlast`` (the frame is consumed up to its ``tlast``)
+3    CRC               the CRC does not match
+4    TYPE              the type is not 1 to 5
+5    RESERVED          a reserved bit is set
+6    FIELD             order type over 3, side over 1 (over 2 for a mass cancel), instrument at or
+                       above N (other than 255 for a mass cancel), or session at or above 1,024
+7    SESSION           the lane session table entry is not enabled (not checked for heartbeats)
+8    TS_REGRESSION     the timestamp is at or below the lane's last accepted timestamp
+9    TS_FUTURE         the timestamp is more than the skew bound ahead of ``tod``
+==== ================= =======================================================================
+
+``tod`` is sampled on the cycle of the eighth beat. Only an accepted message or
+heartbeat updates the lane's last accepted timestamp, which is zero after
+reset. A rejected message changes nothing but counters, and produces one lane
+reject report. Rejected frames cost only their own lane's cycles.
+
+Each lane holds its reject records in a small queue toward the report stream.
+While that queue is full, only that lane's ``s_tready`` is low.
+
+Lane session table
+==================
+
+Each lane has a table of 1,024 sessions with an enable bit and a 16-bit
+account, written through the registers. The account of the sending session
+travels with every accepted message and is the only account the engine uses.
+A register write and a message lookup of the same entry can meet in one
+cycle. The message then sees the value before the write.
+
+Sequencing
+==========
+
+The sequencer merges the accepted messages of all lanes into one ordered
+stream and gives each event a 48-bit sequence number, starting at 1 after
+reset.
+
+Watermarks and release
+----------------------
+
+Each lane buffers up to 64 messages and has a watermark, the timestamp of its
+last accepted message or heartbeat. A heartbeat only moves the watermark and is
+never released.
+
+The candidate is the buffered head with the smallest (timestamp, rank). It is
+released when both of these hold:
+
+* every live lane without a buffered head has a watermark at or above the
+  candidate's timestamp;
+* ``tod`` has reached the candidate's timestamp plus the hold window.
+
+The hold window is a register, 64 ns to 16,384 ns. A candidate is released at
+most hold window plus 16 cycles after both conditions first hold. Because
+timestamps of a lane strictly increase, no message of a live lane can later
+sort ahead of a released one.
+
+Rank
+----
+
+Rank orders messages with equal timestamps. The rank of lane ``l`` is
+``(l - base) mod 8``, lowest first. A tie group is a set of two or more
+released messages with one timestamp. After the last message of a tie group is
+released, ``base`` becomes one more than the lane of the group's first message,
+modulo 8. ``base`` is 0 after reset. Lanes that tie repeatedly therefore take
+turns, and the rank depends only on the released stream.
+
+Without lane timeouts and admin commands, the ordered stream is the
+(timestamp, rank) merge of the accepted messages, whatever the cycles on which
+they arrived.
+
+Lane timeout and late messages
+------------------------------
+
+A live lane is declared dead when either of these lasts for the lane-timeout
+register's number of cycles:
+
+* its buffer is empty and it receives nothing, counted only while the block is
+  not holding the lane's ``s_tready`` low;
+* its watermark alone keeps an otherwise releasable candidate of another lane
+  from release, counted only while the lane's ``s_tready`` is high.
+
+The first rule catches a silent lane. The second catches a lane whose clock
+crawls while it still sends heartbeats. Neither counts while the block is
+holding the lane back, so egress backpressure can never kill a lane.
+
+A dead lane leaves the watermark test and shows as dead in lane health. Its
+next accepted message is rejected late (reason 10, LATE, a lane reject report)
+if its timestamp is at or below the last released timestamp. Otherwise the lane
+is live again from that message on. A heartbeat above the last released
+timestamp also revives a lane.
+
+Time, admin and lane-down events
+--------------------------------
+
+Engine time is the timestamp of the event being executed. The last released
+timestamp is that of the newest released event of any kind.
+
+When nothing is releasable, the sequencer computes the releasable point: the
+lowest of the watermarks of live lanes without a head, one less than the
+smallest head timestamp, and ``tod`` minus the hold window. When the releasable
+point falls in a later bucket than the last released timestamp, one time event
+stamped with the releasable point is released. Buckets are the timestamp
+shifted right by the bucket shift. Time events produce no report and no
+market data. They only let deferred cancels take effect on time.
+
+Admin commands from the registers and lane-down events (a lane declared dead
+with cancel-on-disconnect set) wait in a queue. Each goes out at the next
+release slot, ahead of any message, stamped with the last released timestamp,
+and takes its own sequence number.
+
+Engine
+======
+
+The engine executes the ordered stream. An event takes effect only after every
+earlier event has taken effect, and reports leave in sequence order.
+
+Instrument table
+----------------
+
+Each instrument has a live entry, used by the engine, and a shadow entry,
+written by software. A commit copies the shadow entry to the live entry.
+
+=========== ======= ==================================================================
+field       width   meaning
+=========== ======= ==================================================================
+tick        32      price units per tick, at least 1
+lot         32      quantity units per lot, at least 1
+band_low    32      lowest accepted price, signed
+band_high   32      highest accepted price, signed
+max_qty     32      largest accepted quantity
+ref_price   32      reference price of the auction
+dwell       32      minimum resting time in ns
+mrt_mode    2       0 off, 1 reject, 2 defer
+stp_mode    2       0 off, 1 cancel resting, 2 cancel aggressor, 3 cancel both
+state       2       0 halted, 1 continuous, 2 call auction (changed only by admin command)
+=========== ======= ==================================================================
+
+The band spans ``(band_high - band_low) / tick + 1`` levels, at most 512.
+Level ``i`` has price ``band_low + i * tick``, so a higher level has a higher
+price.
+
+Engine sessions
+---------------
+
+Each (lane, session) has an engine session, closed after reset. The
+SESSION_UP admin command opens it and SESSION_DOWN closes it. An order message
+(new, cancel, replace, mass cancel) of a closed session is rejected with
+SESSION_CLOSED.
+
+Trading states
+--------------
+
+============ ==============================================================================
+state        behaviour
+============ ==============================================================================
+halted       new orders and replaces are rejected with STATE, cancels are accepted
+continuous   every order type is accepted and matched
+call auction limit orders rest without matching, IOC, FOK and market orders are rejected
+             with STATE, and every transition into continuous runs the uncross first
+============ ==============================================================================
+
+Validation
+----------
+
+Checks run in the order listed, and the first failure rejects the event with
+one engine reject report.
+
+* New order: SESSION_CLOSED, STATE, QTY_ZERO, QTY_MAX (quantity above
+  max_qty), PRICE_BAND (below band_low or above band_high), TICK (price minus
+  band_low not a multiple of tick), LOT (quantity not a multiple of lot),
+  DUPLICATE_ID (a resting order of the same lane, session and client order ID),
+  STORE_FULL, DIRECTORY_FULL. A market order skips PRICE_BAND and TICK.
+* Replace: SESSION_CLOSED, STATE, QTY_ZERO, QTY_MAX, PRICE_BAND, TICK, LOT,
+  UNKNOWN_ID, MISMATCH (instrument or side differs from the order's),
+  CANCEL_PENDING, MRT.
+* Cancel: SESSION_CLOSED, UNKNOWN_ID, MISMATCH, CANCEL_PENDING, MRT.
+
+==== =================
+code name
+==== =================
+16   SESSION_CLOSED
+17   STATE
+18   QTY_ZERO
+19   QTY_MAX
+20   PRICE_BAND
+21   TICK
+22   LOT
+23   DUPLICATE_ID
+24   UNKNOWN_ID
+25   MISMATCH
+26   CANCEL_PENDING
+27   MRT
+28   WHEEL_FULL
+29   STORE_FULL
+30   DIRECTORY_FULL
+==== =================
+
+Order directory
+---------------
+
+The directory maps the key (lane, session, client order ID) of every resting
+order to its order. It holds an entry exactly for each resting order, so an
+order that fills completely on entry leaves none, and its ID may be used again.
+
+The key is packed as the 77-bit value ``{lane[2:0], session[9:0], coid[63:0]}``
+and extended with three zero bits to 80 bits. Each of the two banks hashes it
+with a CRC computed most significant bit first, initial value zero, without
+reflection or final XOR, and takes the low bits of the remainder as its set
+index (13 bits at full size, 9 at layout size).
+
+==== ============
+bank polynomial
+==== ============
+0    0x04C11DB7
+1    0x1EDC6F41
+==== ============
+
+Each set has four ways. An order goes into the set with fewer valid ways (bank
+0 on a tie) and there into the lowest free way. When both sets are full it takes
+its lane's overflow entry, one per lane, if that is free. Otherwise it is
+rejected with DIRECTORY_FULL. Entries never move.
+
+Matching
+--------
+
+Matching is by price, then time. A buy crosses while its limit is at or above
+the best ask, a sell while its limit is at or below the best bid. Each fill is
+at the resting order's price. Levels are taken from the best inward, and each
+level's orders in arrival order.
+
+=========== ==============================================================================
+order type  behaviour
+=========== ==============================================================================
+limit       matches while it crosses, then rests the remainder at the tail of its level
+IOC         matches while it crosses, then the remainder is cancelled (IOC_REMAINDER)
+FOK         fills completely if the crossing volume allows, or is killed unfilled (FOK_KILL)
+market      a limit at band_high (buy) or band_low (sell); the remainder is cancelled
+            (MARKET_REMAIN) and never rests
+=========== ==============================================================================
+
+A replace carries the new price and the new total quantity of the order it
+names. If the new quantity is at or below the filled quantity, the order is
+cancelled (REPLACE_FILLED). If the price is unchanged and the quantity is
+lower, the order keeps its place and entry time. Otherwise the order leaves its
+level and enters again at the tail of the new level, with the replace's
+timestamp and sequence number as its entry time. It then matches as a limit
+order would. The filled quantity is kept, and the open quantity becomes the
+new quantity minus the filled quantity.
+
+Minimum resting time
+--------------------
+
+An order is eligible for cancel or replace when the event's timestamp minus the
+order's entry timestamp is at least the instrument's dwell. A cancel at exactly
+the dwell is eligible. In reject mode an ineligible cancel or replace is
+rejected with MRT. In defer mode an ineligible cancel is deferred and an
+ineligible replace is rejected with MRT. MRT never blocks a fill, and
+cancel-on-disconnect and halt purges ignore it.
+
+A deferred cancel is due at the first bucket boundary at or after entry
+timestamp plus dwell. It takes effect when engine time first reaches a
+bucket at or beyond its due bucket, before the event that moved engine time
+there, in the order the cancels were deferred. It cancels the order only if the
+order is still resting, and otherwise reports the cancel as too late. A full
+wheel rejects the cancel with WHEEL_FULL. A cancel or replace of an order with
+a pending deferred cancel is rejected with CANCEL_PENDING.
+
+Commit refuses a dwell longer than 15 buckets. The bucket shift changes only by
+admin command, refused while any order rests or any deferred cancel waits, and
+refused when some instrument's live dwell would be longer than 15 buckets of
+the new size.
+
+Self-trade prevention
+---------------------
+
+Before each fill the accounts of the aggressor and the resting order are
+compared. When they are equal, the instrument's STP mode cancels the resting
+order and goes on, cancels the aggressor's remainder and stops, or does both.
+A resting order that is not yet eligible under MRT is never cancelled by STP,
+so in that case the aggressor's remainder is cancelled instead. The FOK check
+applies the same rule.
+
+Mass cancel, disconnect and purge
+---------------------------------
+
+A mass cancel covers the sending session's resting orders on one instrument or
+all, on one side or both. Eligible orders are cancelled, ineligible ones stay
+(reject mode) or are deferred (defer mode), orders that already have a deferred
+cancel are skipped, and one summary report gives the counts. Each order is
+judged by its own instrument's live settings.
+
+SESSION_DOWN with the cancel flag, and a lane-down event, cancel every resting
+order of the session or lane. A change to halted with the purge flag cancels
+every resting order of the instrument. These cancels ignore MRT.
+
+Call auction
+------------
+
+A transition from call auction to continuous first uncrosses the book. The
+uncross price gives the largest executable volume, then the smallest
+imbalance, then the price nearest the reference price, then the lower price.
+Orders execute at that price in price-time order. STP applies with the later
+entered order as the aggressor, and the uncross repeats while the book still
+crosses. The reference price becomes the last uncross price.
+
+Admin commands
+==============
+
+Admin commands are written through the registers and take effect in sequence
+order, when every earlier event has finished. Each produces one admin report
+with its status.
+
+============= ========================================================================
+command       effect and checks, in order
+============= ========================================================================
+STATE         BAD_INSTRUMENT, BAD_STATE (a state not available), BAD_TICK (the live
+              tick is 0 and the new state is not halted); then the state changes and
+              a state message goes out on market data
+COMMIT        BAD_INSTRUMENT, NOT_HALTED, BAD_TICK (tick 0), BAD_LOT (lot 0),
+              BAD_BAND (band_low above band_high, or the span not a multiple of tick),
+              BAND_TOO_WIDE (span over 511 ticks), DWELL_TOO_LONG (over 15 buckets),
+              BOOK_NOT_EMPTY (tick or band changed while orders rest)
+BUCKET_SHIFT  BAD_SHIFT (outside 6 to 20), BOOK_NOT_EMPTY, WHEEL_NOT_EMPTY,
+              DWELL_TOO_LONG (a live dwell over 15 buckets of the new size)
+SESSION_UP    opens the engine session
+SESSION_DOWN  closes the engine session, and with the cancel flag cancels its orders
+============= ========================================================================
+
+==== ================
+code status
+==== ================
+0    OK
+1    NOT_HALTED
+2    BOOK_NOT_EMPTY
+3    BAD_TICK
+4    BAD_LOT
+5    BAD_BAND
+6    BAND_TOO_WIDE
+7    DWELL_TOO_LONG
+8    BAD_INSTRUMENT
+9    WHEEL_NOT_EMPTY
+10   BAD_SHIFT
+11   BAD_STATE
+==== ================
+
+A refused command changes nothing.
+
+Reports
+=======
+
+A report is 64 bytes in two beats of the 256-bit stream, ``tlast`` on the
+second.
+
+====== ===== ================== =========================================================
+offset bytes field              meaning
+====== ===== ================== =========================================================
+0      1     type               see below
+1      1     reason             reject or cancel reason, 0 otherwise
+2      1     side               0 buy, 1 sell, 2 both
+3      1     order type         for a lane reject, the received message type
+4      1     instrument
+5      1     lane
+6      2     session
+8      8     stream sequence    48 bits used
+16     8     event sequence     48 bits used, 0 for lane rejects
+24     8     timestamp          event timestamp, or the received one for a lane reject
+32     8     client order ID
+40     4     price              order price, fill price for a fill
+44     4     quantity           see the type
+48     4     leaves             open quantity after the report
+52     4     filled             filled quantity after the report
+56     4     match ID           for fills
+60     4     aux                see the type
+====== ===== ================== =========================================================
+
+==== ============== ========================================================================
+type name           meaning
+==== ============== ========================================================================
+1    ACK_NEW        a new order was accepted, quantity is the order quantity
+2    ACK_CANCEL     a cancel took effect, quantity is the cancelled quantity
+3    ACK_REPLACE    a replace took effect, price and quantity are the new ones
+4    FILL           one side of a fill, quantity is the fill quantity
+5    CANCELLED      the engine cancelled open quantity (reason says why)
+6    REJECT         an event was rejected by the engine
+7    DEFERRED       a cancel was deferred by MRT
+8    DEFER_LATE     a deferred cancel found its order gone
+9    MASS_SUMMARY   aux holds the cancelled count, leaves the kept count, filled the skipped
+10   ADMIN          aux is {status[7:0], 4'b0, command[3:0], tag[15:0]}
+11   LANE_REJECT    a lane checker or the sequencer rejected a message
+==== ============== ========================================================================
+
+==== ================
+code cancel reason
+==== ================
+48   IOC_REMAINDER
+49   FOK_KILL
+50   MARKET_REMAIN
+51   STP
+52   PURGE
+53   DISCONNECT
+54   DEFERRED
+55   REPLACE_FILLED
+56   MASS_CANCEL
+==== ================
+
+Reports of one event are contiguous and in this order:
+
+* a rejected event gives one REJECT that echoes the message's fields;
+* a new order gives ACK_NEW, then for each fill a FILL of the aggressor and a
+  FILL of the resting order, then a CANCELLED for a remainder that does not
+  rest (IOC, market, or a FOK kill, which has no fill);
+* a cancel gives ACK_CANCEL;
+* a replace gives ACK_REPLACE and then fills as a new order does, or one
+  CANCELLED with REPLACE_FILLED;
+* an admin command gives one ADMIN.
+
+Match IDs count fills from 1 after reset. Each fill's two reports and its trade
+message carry the same match ID.
+
+Market data
+===========
+
+A market-data message is 32 bytes in two beats of the 128-bit stream, ``tlast``
+on the second.
+
+====== ===== =============== =========================================================
+offset bytes field           meaning
+====== ===== =============== =========================================================
+0      1     type            1 level, 2 trade, 3 state
+1      1     side            side of the level, or the aggressor's side of a trade
+2      1     instrument
+3      1     state           new trading state of a state message
+4      6     stream sequence
+10     6     event sequence
+16     4     price           level price or trade price
+20     8     quantity        open quantity at the level (48 bits used), or trade quantity
+28     4     count           orders at the level, or the trade's match ID
+====== ===== =============== =========================================================
+
+For each level the fill loop takes from, in order, an event produces a trade
+message per fill and then one level message when the loop leaves that level or
+ends. It then produces one level message for the level where its order rests or
+from which a cancel or replace removed an order (old level first, for a replace
+that moves). An accepted state change produces one state message.
+
+Sequence numbers and merge
+==========================
+
+Engine reports are numbered 1, 2, 3 and so on after reset in the stream
+sequence field. Lane and late rejects are numbered in a series of their own,
+and market-data messages in a third. Engine reports leave in event order, with
+the reports of one event together. Lane and late rejects are merged only
+between events. When both an event and a reject wait at an event boundary,
+they take turns, one event and then one reject, picked by round robin over
+lanes 0 to 7 and then the late queue. The position of a reject in the stream
+therefore depends on timing, but no engine report's number does.
+
+Backpressure on either egress stream fills the block's queues and then stops
+the engine. Nothing is dropped.
+
+Where requests meet
+===================
+
+================================================ ====================================================
+case                                             outcome
+================================================ ====================================================
+two lanes with one timestamp                     rank order, base rotating per tie group
+cancel and fill of one order                     sequence order decides; a cancel after the last
+                                                 fill is rejected with UNKNOWN_ID
+deferred cancel and a purge or disconnect        whichever is earlier in sequence; a deferred
+                                                 cancel that finds its order gone gives DEFER_LATE
+session table write and a message of that entry  the message sees the value before the write
+shadow write and a commit                        the commit copies the shadow as it stands when the
+                                                 commit takes effect in the engine
+register writes, admin pushes and counters       see the Registers section
+admin command and lane-down event in one cycle   the lane-down event goes first
+================================================ ====================================================
+
+Registers
+=========
+
+.. include:: registers.rst
