@@ -50,6 +50,7 @@ var
   time_bus: time_t;
   admin_left: 0..NumAdmin;
   admin_queued: 0..NumAdmin;
+  idle_phase: boolean;
 
   -- sequencer release state
   last_released: ts_t;
@@ -285,6 +286,17 @@ rule "time bus"
   time_bus := time_bus + 1;
 endrule;
 
+-- A drained state at the end of time toggles this bit, so that the deadlock
+-- check reports only states that are stuck with work left.
+rule "idle"
+  time_bus = TimeMax & admin_queued = 0 &
+  forall l: lane_t do
+    lane[l].count = 0 & !lane[l].channel.full & !lane[l].down_pending
+  endforall
+==>
+  idle_phase := !idle_phase;
+endrule;
+
 rule "release slot"
   slot_ready()
 ==>
@@ -352,6 +364,7 @@ startstate "reset"
   time_bus := 0;
   admin_left := NumAdmin;
   admin_queued := 0;
+  idle_phase := false;
   last_released := 0;
   base := 0;
   first_lane := 0;
