@@ -21,6 +21,9 @@ package amp_top_env_pkg;
     int errors;
     string first_error;
     longint unsigned watchdog_cycles;
+    bit any_event_seq;
+    longint unsigned event_seq_map[longint unsigned];
+    longint unsigned last_mapped_seen[2];  // reports, market data
 
     // settings mirrored from the registers
     int hold_ns;
@@ -211,8 +214,22 @@ package amp_top_env_pkg;
       endcase
     endfunction
 
+    // With +any_event_seq, event numbers are held only to rising in event order, and each seen
+    // number is mapped to the model's, so that other differences still show.
+    function longint unsigned mapped_event_seq(int stream, longint unsigned expected,
+                                               longint unsigned seen);
+      if (!any_event_seq) return seen;
+      if (event_seq_map.exists(expected))
+        return (event_seq_map[expected] == seen) ? expected : seen;
+      if (seen <= last_mapped_seen[stream]) return seen;
+      event_seq_map[expected]  = seen;
+      last_mapped_seen[stream] = seen;
+      return expected;
+    endfunction
+
     function void check_report(byte unsigned data[], longint unsigned first_cycle);
       rpt_rec_t seen = rpt_decode(data);
+      rpt_rec_t raw = seen;
       rpt_rec_t expected;
       string diff;
 
@@ -247,6 +264,7 @@ package amp_top_env_pkg;
         return;
       end
       expected = model.exp_rpt.pop_front();
+      seen.event_seq = mapped_event_seq(0, expected.event_seq, seen.event_seq);
       diff = rpt_diff(expected, seen, 1, vif.tod);
       if (diff != "")
         tb_error($sformatf(
@@ -269,7 +287,7 @@ package amp_top_env_pkg;
         last_event_cycle = first_cycle;
       end
       if (record_reports) begin
-        recorded.push_back(seen);
+        recorded.push_back(raw);
         report_cycles.push_back(first_cycle);
       end
     endfunction
@@ -284,6 +302,7 @@ package amp_top_env_pkg;
         return;
       end
       expected = model.exp_md.pop_front();
+      seen.event_seq = mapped_event_seq(1, expected.event_seq, seen.event_seq);
       diff = md_diff(expected, seen);
       if (diff != "")
         tb_error($sformatf(
@@ -455,6 +474,8 @@ package amp_top_env_pkg;
       model.reset();
       for (int l = 0; l < NumLanes; l++) gw_queue[l].delete();
       lane_rejects_seen = 0;
+      event_seq_map.delete();
+      last_mapped_seen = '{0, 0};
       engine_reports_seen = 0;
       md_seen = 0;
       events_seen = 0;
@@ -783,6 +804,7 @@ package amp_top_env_pkg;
       if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
       if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
       model.verbose = $test$plusargs("verbose");
+      any_event_seq = $test$plusargs("any_event_seq");
       foreach (heartbeat_enable[l]) heartbeat_enable[l] = 0;
       heartbeat_interval = 16;
       foreach (beat_gap_percent[l]) beat_gap_percent[l] = 0;

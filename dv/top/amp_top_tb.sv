@@ -84,9 +84,14 @@ module amp_top_tb;
   // ---------------------------------------------------------------------------
   // PORTS IN RESET AND INITIALIZATION
   // ---------------------------------------------------------------------------
+  // The check starts on the second edge in reset: after a random start, a synchronized reset
+  // that was already low has no falling edge, so flops clear only at the first clock edge.
+  int reset_edges = 0;
+
   always @(posedge clk) begin
+    reset_edges <= top_if.rst_n ? 0 : reset_edges + 1;
     if (env != null) begin
-      if (!top_if.rst_n && (s_tready != '0 || top_if.rpt_tvalid || top_if.md_tvalid ||
+      if (!top_if.rst_n && reset_edges >= 1 && (s_tready != '0 || top_if.rpt_tvalid || top_if.md_tvalid ||
                             top_if.s_axil_awready || top_if.s_axil_wready ||
                             top_if.s_axil_arready || top_if.s_axil_bvalid || top_if.s_axil_rvalid))
         env.tb_error("port active in reset");
