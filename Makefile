@@ -37,7 +37,7 @@ EQUIV_DIR := $(BUILD)/equiv
 TESTS :=
 include $(wildcard dv/*/tests.mk)
 
-.PHONY: all ci lint test elab model formal coverage synth equiv pnr tools clean
+.PHONY: all ci lint test elab model formal coverage mutants synth equiv pnr tools clean
 
 all: ci
 
@@ -81,6 +81,11 @@ test:
 
 test-%:
 	@dv/run_test.sh $* $(TEST_DIR)/$*.log '$(call sim_command,$($*_TOP),$($*_F),$($*_ARGS))'
+
+# MUTANTS
+# Each row of the fault table runs its test on its own copy of the RTL, JOBS rows at a time.
+mutants:
+	@JOBS=$(JOBS) dv/mutants/run.sh
 
 # SYNTHESIS LINT
 elab:

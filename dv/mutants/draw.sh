@@ -1,0 +1,124 @@
+#!/usr/bin/env bash
+# Usage: dv/mutants/draw.sh UNIT...
+# Adds the planned share of each unit to dv/mutants/mutants.tsv. A unit that already has rows is
+# refused, so a later draw only adds rows. Nothing is applied or run here.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+seed=amphibolite-mutants
+
+# PLAN
+# Shares of the 30 faults follow each unit's RTL lines (code lines, checkers left out).
+plan() {
+  case $1 in
+    lane_checker)    echo "amp_lane_*|1|1" ;;
+    instrument_ctrl) echo "amp_instr* amp_dir_hash.sv|3|2" ;;
+    order_directory) echo "amp_order_directory* amp_dir_cam.sv|0|1" ;;
+    order_store)     echo "amp_order_store* amp_store_*|1|1" ;;
+    price_ladder)    echo "amp_price_ladder* amp_ladder_*|1|1" ;;
+    publisher)       echo "amp_publisher*|1|0" ;;
+    registers)       echo "amp_csr*|1|1" ;;
+    sequencer)       echo "amp_sequencer* amp_seq_*|2|2" ;;
+    match_core)      echo "amp_match_core* amp_core_* amp_mrt* amp_engine*|5|6" ;;
+    *) return 1 ;;
+  esac
+}
+
+# Each file's most direct test. Units without a registered test get theirs with their draw.
+test_for() {
+  case $1 in
+    amp_instr_validate.sv | amp_instr_pkg.sv | amp_dir_hash.sv) echo instr_validate ;;
+    amp_instr_admin.sv | amp_instr_recip.sv | amp_instr_table.sv) echo instr_commit ;;
+    amp_instrument_ctrl.sv) echo instr_ordering ;;
+    amp_order_directory.sv) echo dir_random ;;
+    amp_dir_cam.sv) echo dir_collide ;;
+    amp_order_store.sv) echo store_fields ;;
+    amp_store_session.sv) echo store_sessions ;;
+    amp_store_free_list.sv) echo store_free ;;
+    amp_price_ladder.sv | amp_ladder_*) echo ladder_random ;;
+    amp_publisher_beats.sv) echo pub_backpressure ;;
+    amp_publisher.sv | amp_publisher_merge.sv) echo pub_basic ;;
+    amp_csr.sv) echo csr_registers ;;
+    amp_csr_counters.sv) echo csr_counters ;;
+    amp_mrt.sv) echo core_mrt ;;
+    amp_core_fill.sv) echo core_fills ;;
+    amp_match_core.sv | amp_engine.sv | amp_core_*) echo core_random ;;
+  esac
+}
+
+# Keyed stream for shuf, as the coreutils manual suggests for repeatable draws.
+random_source() {
+  openssl enc -aes-256-ctr -pass pass:"$seed $*" -nosalt </dev/zero 2>/dev/null
+}
+
+if [ $# -eq 0 ]; then
+  echo "usage: $0 UNIT..." >&2
+  exit 2
+fi
+
+if [ ! -f "$table" ]; then
+  cat >"$table" <<'EOF'
+# These are deliberate test bugs. Each row is a one-line fault that dv/mutants/run.sh applies only to a copy of the RTL in build/mutants/, never to rtl/.
+# Planned shares of the 30 faults, by the code lines of each unit's RTL (control + datapath): lane_checker 2 (1+1), instrument_ctrl 5 (3+2), order_directory 1 (0+1), order_store 2 (1+1), price_ladder 2 (1+1), publisher 1 (1+0), registers 2 (1+1), sequencer 4 (2+2), match_core 11 (5+6).
+# Code lines when the shares were set: lane_checker 569, instrument_ctrl 1247, order_directory 304, order_store 639, price_ladder 598, publisher 372, registers 660, match_core 3028. The sequencer had no RTL yet and its share assumes about 1000 lines.
+# A unit's share is drawn once its own tests pass (dv/mutants/draw.sh UNIT), and a draw only adds rows. A row leaves the table only if it does not build or its line is gone.
+# Status is the outcome of the last recorded run. A note that begins with "waived:" (two at most) or "equivalent:" accepts a survivor.
+id	unit	file	line	old	new	class	fault	test	status	note
+EOF
+fi
+
+for unit in "$@"; do
+  if ! entry=$(plan "$unit"); then
+    echo "draw: unknown unit $unit" >&2
+    exit 1
+  fi
+  if awk -F'\t' -v unit="$unit" '$2 == unit { found = 1 } END { exit !found }' "$table"; then
+    echo "draw: $unit already has rows" >&2
+    exit 1
+  fi
+  IFS='|' read -r patterns control datapath <<<"$entry"
+
+  # LOGIC LINES
+  files=()
+  for pattern in $patterns; do
+    for file in rtl/$pattern; do
+      case $file in
+        *_sva.sv | rtl/amp_ram_*) ;;
+        *) [ -f "$file" ] && files+=("$file") ;;
+      esac
+    done
+  done
+  if [ ${#files[@]} -eq 0 ]; then
+    echo "draw: $unit has no RTL" >&2
+    exit 1
+  fi
+  candidates=$(python3 dv/mutants/faults.py lines "${files[@]}")
+
+  # DRAW
+  for class in control datapath; do
+    count=$([ "$class" = control ] && echo "$control" || echo "$datapath")
+    [ "$count" -gt 0 ] || continue
+    drawn=$(awk -F'\t' -v class="$class" '$3 == class' <<<"$candidates" |
+      shuf -n "$count" --random-source=<(random_source "$unit" "$class"))
+    if [ "$(grep -c . <<<"$drawn")" -ne "$count" ]; then
+      echo "draw: $unit has fewer than $count $class lines" >&2
+      exit 1
+    fi
+    while IFS=$'\t' read -r file line _ operators; do
+      choice=$(tr ',' '\n' <<<"$operators" | shuf -n 1 --random-source=<(random_source "$file" "$line"))
+      fault=${choice%%:*}
+      site=$(shuf -i "1-${choice##*:}" -n 1 --random-source=<(random_source "$file" "$line" "$fault"))
+      test=$(test_for "$(basename "$file")")
+      if [ -z "$test" ] || ! grep -qx "TESTS += $test" dv/*/tests.mk; then
+        echo "draw: no registered test for $file" >&2
+        exit 1
+      fi
+      change=$(python3 dv/mutants/faults.py apply "$file" "$line" "$fault" "$site")
+      last=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tdrawn\t-\n' "$((last + 1))" "$unit" "$file" \
+        "$line" "$change" "$class" "$fault" "$test" >>"$table"
+      echo "draw: $unit $file:$line $fault"
+    done <<<"$drawn"
+  done
+done
