@@ -41,6 +41,9 @@ test_for() {
     amp_publisher.sv | amp_publisher_merge.sv) echo pub_basic ;;
     amp_csr.sv) echo csr_registers ;;
     amp_csr_counters.sv) echo csr_counters ;;
+    amp_lane_checker.sv) echo lane_random_1 ;;
+    amp_lane_crc.sv) echo lane_crc_vectors ;;
+    amp_lane_session_table.sv) echo lane_session ;;
     amp_mrt.sv) echo core_mrt ;;
     amp_core_fill.sv) echo core_fills ;;
     amp_match_core.sv | amp_engine.sv | amp_core_*) echo core_random ;;
