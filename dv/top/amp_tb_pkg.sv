@@ -239,6 +239,7 @@ package amp_tb_pkg;
     int unsigned max_qty;
     int corrupt_percent;
     int quantum;
+    int spread;  // ticks either side of the middle of the band
     int sessions[NumLanes][$];  // sessions a lane sends on
     sent_order_t recent[int][$];  // by lane * 1024 + session
     longint unsigned next_coid[NumLanes];
@@ -253,6 +254,7 @@ package amp_tb_pkg;
       max_qty = 1000;
       corrupt_percent = 0;
       quantum = 20;
+      spread = 4;
       foreach (next_coid[l]) next_coid[l] = 64'h1000 * (l + 1);
     endfunction
 
@@ -266,7 +268,7 @@ package amp_tb_pkg;
       int session = sessions[lane][rng.below(sessions[lane].size())];
       int key = lane * 1024 + session;
       int roll = rng.below(100);
-      int offset = rng.range(-4, 4);
+      int offset = rng.range(-spread, spread);
       sent_order_t order;
 
       fields.session = shortint'(session);

@@ -751,6 +751,8 @@ package amp_top_env_pkg;
                    "%s: REJECT_COUNT[%0d] %0d, expected %0d", label, reason, value, expected));
       end
       for (int l = 0; l < NumLanes; l++) begin
+        reg_read(RegLaneHealthBase + AxilAddrWidth'(16 * l), value);
+        if (value[0] != 1'b1) tb_error($sformatf("%s: lane %0d not live", label, l));
         reg_read(RegLaneHealthBase + AxilAddrWidth'(16 * l + 12), value);
         if (value != 32'(model.lane_accepts[l]))
           tb_error($sformatf(

@@ -587,17 +587,30 @@ endtask
 // ---------------------------------------------------------------------------
 // RANDOM TRAFFIC
 // ---------------------------------------------------------------------------
+// With +wide the instruments span the whole ladder (tick 1, lot 1, levels 0 to 511) and
+// orders spread over most of it, so that fills sweep many levels and occupancy words.
 task random_setup(amp_random_flow flow);
+  instr_cfg_t normal = default_config();
+  instr_cfg_t mrt = instrument_config(5, 10, 100, 200, 1000, 300, MRT_REJECT);
+  if ($test$plusargs("wide")) begin
+    normal = instrument_config(1, 1, 0, NumLevels - 1, 1000, 0, MRT_OFF);
+    mrt = instrument_config(1, 1, 0, NumLevels - 1, 1000, 300, MRT_REJECT);
+    flow.tick = 1;
+    flow.lot = 1;
+    flow.band_low = 0;
+    flow.levels = NumLevels;
+    flow.spread = 200;
+  end
   for (int l = 0; l < NumLanes; l++) begin
     open_session(l, 1, 100 + l);
     open_session(l, 2, 200 + l);
     lane_session(l, 3, 1, 300 + l);  // closed in the engine
     flow.sessions[l] = {1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 3, 4};
   end
-  open_instrument(0, default_config());
-  open_instrument(1, instrument_config(5, 10, 100, 200, 1000, 300, MRT_REJECT));
-  open_instrument(2, default_config());
-  shadow_write(3, default_config());
+  open_instrument(0, normal);
+  open_instrument(1, mrt);
+  open_instrument(2, normal);
+  shadow_write(3, normal);
   admin(ADM_COMMIT, 3);  // halted
   flow.instruments = 4;
 endtask
@@ -636,6 +649,24 @@ task test_random();
            model.events_done, model.fills_done, lane_rejects_seen, engine_reports_seen);
   if (model.fills_done == 0) tb_error("random: no fills");
   check_registers("random");
+endtask
+
+// Report stalls far longer than the lane timeout while every lane is busy (design review
+// case 1): no lane may be declared dead, so no late reject appears and the reports match.
+task test_dr1();
+  amp_random_flow flow = new(seed * 19);
+  amp_rng rng = new(seed * 23);
+  start_run(HoldWindowMin, 3000);
+  configure_sequencer(HoldWindowMin, 3000, 1500);
+  random_setup(flow);
+  rpt_bp_mode = 2;
+  rpt_bp_percent = 99;
+  stall_max = 8000;
+  random_traffic(flow, 4000, rng);
+  rpt_bp_mode = 0;
+  drain(1_000_000);
+  $display("dr1: %0d events, %0d lane rejects", model.events_done, lane_rejects_seen);
+  check_registers("dr1");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -951,6 +982,7 @@ task run_test(string name);
     "dr4": test_dr4(0);
     "dr4_backpressure": test_dr4(1);
     "dr13": test_dr13();
+    "dr1": test_dr1();
     "random": test_random();
     "reset_mid": test_reset_mid();
     "first_access": test_first_access();
