@@ -408,6 +408,8 @@ task test_directory_full();
   post(3, cancel_order(SIDE_BUY, 0, 4, coid_for_sets(3, 4, set0, set1, 8)));
   post(4, new_order(ORD_LIMIT, SIDE_BUY, 0, 4, coid_for_sets(4, 4, set0, set1, 4), 10, 1));
   post(3, new_order(ORD_LIMIT, SIDE_BUY, 0, 4, coid_for_sets(3, 4, set0, set1, 11), 10, 1));
+  // the check comes before matching, so even an order that would never rest is refused
+  post(3, new_order(ORD_IOC, SIDE_SELL, 0, 4, coid_for_sets(3, 4, set0, set1, 12), 10, 1));
   // cancels by ID of every way still find their orders
   for (int n = 0; n < 8; n++)
     post(3, cancel_order(SIDE_BUY, 0, 4, coid_for_sets(3, 4, set0, set1, n)));
@@ -446,6 +448,9 @@ task test_store_full();
   if (model.resting_count() + 0 < NumOrders && model.reason_count.exists(RSN_DIRECTORY_FULL))
     tb_error("directory full before the store");
   expect_reason(RSN_STORE_FULL, "store");
+
+  // the check comes before matching, so even an order that would trade is refused
+  post(1, new_order(ORD_IOC, SIDE_SELL, 0, 0, 'h5_0002, 100, 10));
 
   // a cancel frees one handle
   frame = send(0, cancel_order(flows[0].live[0].side, flows[0].live[0].instrument, 0,
