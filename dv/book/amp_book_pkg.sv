@@ -1,0 +1,2007 @@
+// Stimulus, expectations and tests of the engine testbench, run against the reference model.
+package amp_book_pkg;
+  import amp_pkg::*;
+  import amp_ref_model_pkg::*;
+
+  class amp_book_env;
+    virtual amp_book_if vif;
+    amp_ref_model       model;
+
+    // ---------------------------------------------------------------------------
+    // SETTINGS
+    // ---------------------------------------------------------------------------
+    string           test_name;
+    int unsigned     seed;
+    longint unsigned watchdog_cycles;  // cycles without a transfer while work is pending
+    longint unsigned max_cycles;
+    int unsigned     ready_percent;
+    int unsigned     gap_percent;
+    bit              stall_bursts;
+    longint unsigned ts_base;  // engine time and sequence number of the first event
+    longint unsigned seq_base;
+    bit              keep_going;  // log mismatches and carry on instead of stopping
+    bit              verbose;
+
+    // ---------------------------------------------------------------------------
+    // BOOKKEEPING
+    // ---------------------------------------------------------------------------
+
+    // items still owed by one event
+    typedef struct {
+      longint unsigned seq;
+      int              reports;
+      int              md;
+    } owed_t;
+
+    event_t          ev_queue[$];
+    owed_t           owed[$];
+    string           ev_text[longint unsigned];
+    longint unsigned accept_cycle[longint unsigned];
+    longint unsigned first_cycle[longint unsigned];
+    longint unsigned done_cycle[longint unsigned];
+
+    longint unsigned now_ts;
+    longint unsigned ts_step;
+    bit              pinned;
+    longint unsigned pinned_ts;
+    longint unsigned seq_next;
+    int unsigned     admin_tag;
+    int              last_reports;  // model reports of the event sent last
+    int              last_md;
+    longint unsigned last_seq;
+
+    longint unsigned cycle = 0;
+    longint unsigned idle_cycles = 0;
+    longint unsigned items_seen = 0;
+    longint unsigned events_accepted = 0;
+    longint unsigned count_events = 0;
+    longint unsigned count_fills = 0;
+    longint unsigned count_rejects = 0;
+    int unsigned     stall_left = 0;
+    int              errors = 0;
+    string           first_error;
+
+    // one order as a test remembers it
+    typedef struct {
+      int              lane;
+      int              session;
+      int              instrument;
+      int              side;
+      longint unsigned coid;
+      int              price;
+    } order_ref_t;
+
+    // ---------------------------------------------------------------------------
+    // VERDICT
+    // ---------------------------------------------------------------------------
+    function void show_history(longint unsigned seq);
+      $display("events up to seq %0d:", seq);
+      for (longint unsigned s = (seq > 12) ? seq - 11 : 1; s <= seq; s++)
+        if (ev_text.exists(s)) $display("  %s", ev_text[s]);
+    endfunction
+
+    function void abort(string reason);
+      if (errors == 0) $display("ERROR: %s", reason);
+      $display("TEST FAILED: %s", reason);
+      $fatal(1, "%s", reason);
+    endfunction
+
+    function void mismatch(string reason, longint unsigned seq);
+      errors++;
+      $display("ERROR: %s", reason);
+      show_history(seq);
+      if (errors == 1) first_error = reason;
+      if (!keep_going || errors >= 20) abort(first_error);
+    endfunction
+
+    // checks of what the model predicts, so that a directed case tests what it says
+    function void expect_true(bit condition, string label);
+      if (!condition) abort($sformatf("test expectation failed: %s", label));
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // EVENT TEXT
+    // ---------------------------------------------------------------------------
+    function string ev_string(event_t e);
+      case (e.kind)
+        EV_ADMIN:
+        return $sformatf("seq %0d ts %0d admin %s tag %0d instr %0d state %0d lane %0d session %0d shift %0d",
+                         e.seq, e.ts, e.admin.op.name(), e.admin.tag, e.admin.instrument,
+                         e.admin.state, e.admin.lane, e.admin.session, e.admin.shift);
+        EV_TIME: return $sformatf("seq %0d ts %0d time", e.seq, e.ts);
+        EV_LANE_DOWN: return $sformatf("seq %0d ts %0d lane down %0d", e.seq, e.ts, e.lane);
+        default:
+        return $sformatf("seq %0d ts %0d %s lane %0d session %0d instr %0d side %0d %s coid %0h price %0d qty %0d",
+                         e.seq, e.ts, e.msg.kind.name(), e.lane, e.msg.session, e.msg.instrument,
+                         e.msg.side, e.msg.order_type.name(), e.msg.coid, e.msg.price, e.msg.qty);
+      endcase
+    endfunction
+
+    function string rpt_letter(byte unsigned rtype);
+      case (rtype)
+        RPT_ACK_NEW: return "A";
+        RPT_ACK_CANCEL: return "X";
+        RPT_ACK_REPLACE: return "R";
+        RPT_FILL: return "F";
+        RPT_CANCELLED: return "C";
+        RPT_REJECT: return "J";
+        RPT_ADMIN: return "M";
+        default: return "?";
+      endcase
+    endfunction
+
+    function string md_letter(byte unsigned mtype);
+      case (mtype)
+        MD_LEVEL: return "L";
+        MD_TRADE: return "T";
+        MD_STATE: return "S";
+        default: return "?";
+      endcase
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // OUTPUT MONITOR
+    // ---------------------------------------------------------------------------
+    function rpt_rec_t rpt_seen(report_t r);
+      rpt_rec_t rec = '{default: 0};
+      rec.rtype = r.rtype;
+      rec.reason = r.reason;
+      rec.side = byte'(r.side);
+      rec.order_type = byte'(r.order_type);
+      rec.instrument = r.instrument;
+      rec.lane = byte'(r.lane);
+      rec.session = shortint'(r.session);
+      rec.event_seq = longint'(r.event_seq);
+      rec.ts = r.ts;
+      rec.coid = r.coid;
+      rec.price = r.price;
+      rec.qty = r.qty;
+      rec.leaves = r.leaves;
+      rec.filled = r.filled;
+      rec.match_id = r.match_id;
+      rec.aux = r.aux;
+      return rec;
+    endfunction
+
+    function md_rec_t md_seen(md_t m);
+      md_rec_t rec = '{default: 0};
+      rec.mtype = m.mtype;
+      rec.side = byte'(m.side);
+      rec.instrument = m.instrument;
+      rec.state = byte'(m.state);
+      rec.event_seq = longint'(m.event_seq);
+      rec.price = m.price;
+      rec.qty = longint'(m.qty);
+      rec.count = m.count;
+      return rec;
+    endfunction
+
+    function void take_item(book_out_t item);
+      longint unsigned seq;
+      string diff;
+      items_seen++;
+      if ($isunknown(item)) begin
+        mismatch($sformatf("book item with unknown bits: %p", item), last_seq);
+        return;
+      end
+      seq = item.is_md ? longint'(item.md.event_seq) : longint'(item.report.event_seq);
+      if (owed.size() == 0) begin
+        mismatch($sformatf("book item not expected: %s", item.is_md ? md_string(md_seen(item.md)) :
+                           rpt_string(rpt_seen(item.report))), seq);
+        return;
+      end
+      if (seq != owed[0].seq) begin
+        mismatch($sformatf("book item of event seq %0d while seq %0d owes %0d reports and %0d md: %s",
+                           seq, owed[0].seq, owed[0].reports, owed[0].md,
+                           item.is_md ? md_string(md_seen(item.md)) : rpt_string(rpt_seen(item.report))),
+                 owed[0].seq);
+        return;
+      end
+      if (!first_cycle.exists(seq)) first_cycle[seq] = cycle;
+
+      if (item.is_md) begin
+        md_rec_t expected;
+        md_rec_t seen = md_seen(item.md);
+        if (owed[0].md == 0) begin
+          mismatch($sformatf("extra market data for %s: %s", ev_text[seq], md_string(seen)), seq);
+          return;
+        end
+        expected = model.exp_md.pop_front();
+        seen.stream_seq = expected.stream_seq;
+        diff = md_diff(expected, seen);
+        if (diff != "")
+          mismatch($sformatf("market data for %s differs in%s\n  expected %s\n  seen     %s",
+                             ev_text[seq], diff, md_string(expected), md_string(seen)), seq);
+        owed[0].md--;
+        if (verbose) $display("%0d: md %s", cycle, md_string(seen));
+      end else begin
+        rpt_rec_t expected;
+        rpt_rec_t seen = rpt_seen(item.report);
+        if (owed[0].reports == 0) begin
+          mismatch($sformatf("extra report for %s: %s", ev_text[seq], rpt_string(seen)), seq);
+          return;
+        end
+        expected = model.exp_rpt.pop_front();
+        seen.stream_seq = expected.stream_seq;
+        diff = rpt_diff(expected, seen, 1'b0, 0);
+        if (diff != "")
+          mismatch($sformatf("report for %s differs in%s\n  expected %s\n  seen     %s",
+                             ev_text[seq], diff, rpt_string(expected), rpt_string(seen)), seq);
+        owed[0].reports--;
+        if (verbose) $display("%0d: report %s", cycle, rpt_string(seen));
+      end
+
+      if (item.last != (owed[0].reports + owed[0].md == 0))
+        mismatch($sformatf("last is %0d on an item of %s with %0d items still owed", item.last,
+                           ev_text[seq], owed[0].reports + owed[0].md), seq);
+      if (owed[0].reports + owed[0].md == 0) begin
+        done_cycle[seq] = cycle;
+        void'(owed.pop_front());
+      end
+    endfunction
+
+    function logic next_ready();
+      if (stall_left != 0) begin
+        stall_left--;
+        return 1'b0;
+      end
+      if (stall_bursts && $urandom_range(1999) == 0) stall_left = $urandom_range(800, 100);
+      return $urandom_range(99) < ready_percent;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // SENDING EVENTS
+    // ---------------------------------------------------------------------------
+    function void at(longint unsigned ts);
+      pinned = 1'b1;
+      pinned_ts = ts;
+    endfunction
+
+    function longint unsigned message_ts();
+      if (pinned) begin
+        pinned = 1'b0;
+        if (pinned_ts < now_ts) abort($sformatf("test error: time %0d is before %0d", pinned_ts, now_ts));
+        now_ts = pinned_ts;
+      end else begin
+        now_ts += ts_step;
+      end
+      return now_ts;
+    endfunction
+
+    // The model runs at once, and the engine's items are owed in the same order.
+    function void send(event_t e);
+      longint unsigned reports_before = model.rpt_seq;
+      longint unsigned md_before = model.md_seq;
+      e.seq = seq_t'(seq_next);
+      seq_next++;
+      ev_text[e.seq] = ev_string(e);
+      model.engine_event(e, 1'b0);
+      last_reports = int'(model.rpt_seq - reports_before);
+      last_md = int'(model.md_seq - md_before);
+      last_seq = e.seq;
+      if (last_reports + last_md != 0) owed.push_back('{seq: e.seq, reports: last_reports, md: last_md});
+      ev_queue.push_back(e);
+      if (verbose) $display("send %s", ev_text[e.seq]);
+    endfunction
+
+    function account_t account_of(int lane, int session);
+      return account_t'(lane * 1024 + session + 1);
+    endfunction
+
+    function event_t message(msg_type_e kind, int lane, int session, int instrument, int side,
+                                       order_type_e order_type, longint unsigned coid, int price,
+                                       int unsigned qty);
+      event_t e = '0;
+      e.kind = EV_MESSAGE;
+      e.lane = lane_t'(lane);
+      e.ts = message_ts();
+      e.msg.kind = kind;
+      e.msg.order_type = order_type;
+      e.msg.side = side_scope_e'(side);
+      e.msg.instrument = instr_field_t'(instrument);
+      e.msg.session = session_t'(session);
+      e.msg.account = account_of(lane, session);
+      e.msg.ts = e.ts;
+      e.msg.coid = coid;
+      e.msg.price = price_t'(price);
+      e.msg.qty = qty_t'(qty);
+      return e;
+    endfunction
+
+    function void add(int lane, int session, int instrument, int side, order_type_e order_type,
+                                longint unsigned coid, int price, int unsigned qty);
+      send(message(MSG_NEW, lane, session, instrument, side, order_type, coid, price, qty));
+    endfunction
+
+    function void cancel(int lane, int session, int instrument, int side, longint unsigned coid);
+      send(message(MSG_CANCEL, lane, session, instrument, side, ORD_LIMIT, coid, 0, 0));
+    endfunction
+
+    function void replace(int lane, int session, int instrument, int side, longint unsigned coid,
+                                    int price, int unsigned qty);
+      send(message(MSG_REPLACE, lane, session, instrument, side, ORD_LIMIT, coid, price, qty));
+    endfunction
+
+    // Admin events carry the last released timestamp.
+    function void admin(admin_op_e op, int instrument, trading_state_e state, int lane,
+                                  int session, int shift);
+      event_t e = '0;
+      e.kind = EV_ADMIN;
+      e.ts = now_ts;
+      e.admin.op = op;
+      e.admin.tag = TagWidth'(admin_tag);
+      admin_tag++;
+      e.admin.instrument = instr_field_t'(instrument);
+      e.admin.state = state;
+      e.admin.lane = 3'(lane);
+      e.admin.session = session_t'(session);
+      e.admin.shift = bucket_shift_t'(shift);
+      send(e);
+    endfunction
+
+    function void time_event(longint unsigned ts);
+      event_t e = '0;
+      e.kind = EV_TIME;
+      at(ts);
+      e.ts = message_ts();
+      send(e);
+    endfunction
+
+    function void set_state(int instrument, trading_state_e state);
+      admin(ADM_STATE, instrument, state, 0, 0, 0);
+    endfunction
+
+    function void open_session(int lane, int session);
+      admin(ADM_SESSION_UP, 0, TS_HALTED, lane, session, 0);
+    endfunction
+
+    function void close_session(int lane, int session);
+      admin(ADM_SESSION_DOWN, 0, TS_HALTED, lane, session, 0);
+    endfunction
+
+    function int price_of(int instrument, int level);
+      return model.level_price(instrument, level);
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // EXPECTATIONS OF THE MODEL
+    // ---------------------------------------------------------------------------
+    function rpt_rec_t last_rpt(int index);
+      return model.exp_rpt[model.exp_rpt.size()-last_reports+index];
+    endfunction
+
+    function md_rec_t last_md_item(int index);
+      return model.exp_md[model.exp_md.size()-last_md+index];
+    endfunction
+
+    // report letters, a slash, then market-data letters
+    function string last_kinds();
+      string text = "";
+      for (int i = 0; i < last_reports; i++) text = {text, rpt_letter(last_rpt(i).rtype)};
+      text = {text, "/"};
+      for (int i = 0; i < last_md; i++) text = {text, md_letter(last_md_item(i).mtype)};
+      return text;
+    endfunction
+
+    function void expect_kinds(string label, string kinds);
+      expect_true(last_kinds() == kinds, $sformatf("%s: model gives %s, expected %s", label, last_kinds(), kinds));
+    endfunction
+
+    function void expect_reject(string label, reason_e reason);
+      expect_kinds(label, "J/");
+      expect_true(last_rpt(0).reason == reason, $sformatf("%s: model rejects with %0d, expected %s", label,
+                                                          last_rpt(0).reason, reason.name()));
+    endfunction
+
+    function void expect_status(string label, commit_status_e status);
+      rpt_rec_t rec = last_rpt(0);
+      expect_true(last_reports == 1 && rec.rtype == RPT_ADMIN && rec.aux[31:24] == status,
+                  $sformatf("%s: model admin status %0d, expected %s", label, rec.aux[31:24], status.name()));
+    endfunction
+
+    // report index: quantity, leaves and filled
+    function void expect_qty(string label, int index, int unsigned qty, int unsigned leaves,
+                                       int unsigned filled);
+      rpt_rec_t rec = last_rpt(index);
+      expect_true(rec.qty == qty && rec.leaves == leaves && rec.filled == filled,
+                  $sformatf("%s: model report %0d has qty %0d leaves %0d filled %0d, expected %0d %0d %0d",
+                            label, index, rec.qty, rec.leaves, rec.filled, qty, leaves, filled));
+    endfunction
+
+    function void expect_cancelled(string label, reason_e reason, int unsigned qty);
+      rpt_rec_t rec = last_rpt(last_reports - 1);
+      expect_true(rec.rtype == RPT_CANCELLED && rec.reason == reason && rec.qty == qty && rec.leaves == 0,
+                  $sformatf("%s: model ends with %s, expected CANCELLED %s qty %0d", label,
+                            rpt_string(rec), reason.name(), qty));
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // REGISTER SIDE
+    // ---------------------------------------------------------------------------
+    task drain();
+      do @(posedge vif.clk); while (ev_queue.size() != 0 || vif.ev_valid || owed.size() != 0);
+      repeat (8) @(posedge vif.clk);
+    endtask
+
+    // Live state after a drain, against the model.
+    task check_state(string label);
+      drain();
+      if (vif.live_orders !== count_t'(model.orders.num()))
+        mismatch($sformatf("%s: vif.live_orders %0d, model %0d", label, vif.live_orders, model.orders.num()), last_seq);
+      for (int l = 0; l < NumLanes; l++)
+        if (vif.cam_used[l] !== model.cam_used[l])
+          mismatch($sformatf("%s: vif.cam_used[%0d] is %b, model %b", label, l, vif.cam_used[l], model.cam_used[l]),
+                   last_seq);
+      for (int i = 0; i < NumInstruments; i++)
+        if (vif.instr_state[i] !== model.live[i].state)
+          mismatch($sformatf("%s: instrument %0d state %0d, model %0d", label, i, vif.instr_state[i],
+                             model.live[i].state), last_seq);
+      if (vif.bucket_shift !== bucket_shift_t'(model.bucket_shift))
+        mismatch($sformatf("%s: bucket shift %0d, model %0d", label, vif.bucket_shift, model.bucket_shift), last_seq);
+      if (model.exp_rpt.size() != 0 || model.exp_md.size() != 0)
+        mismatch($sformatf("%s: %0d reports and %0d md expected but never seen", label, model.exp_rpt.size(),
+                           model.exp_md.size()), last_seq);
+    endtask
+
+    // shadow words in register order: tick, lot, band low, band high, maximum quantity, reference price,
+    // dwell, modes
+    function logic [31:0] shadow_word(instr_cfg_t cfg, int field);
+      case (field)
+        0: return cfg.tick;
+        1: return cfg.lot;
+        2: return cfg.band_low;
+        3: return cfg.band_high;
+        4: return cfg.max_qty;
+        5: return cfg.ref_price;
+        6: return cfg.dwell;
+        default: return {28'b0, cfg.stp_mode, cfg.mrt_mode};
+      endcase
+    endfunction
+
+    // The engine must be drained first, so that no commit is in flight.
+    task write_shadow(int instrument, instr_cfg_t cfg);
+      for (int f = 0; f < 8; f++) begin
+        @(posedge vif.clk);
+        vif.shadow_wr.valid <= 1'b1;
+        vif.shadow_wr.instrument <= instr_t'(instrument);
+        vif.shadow_wr.field <= 4'(f);
+        vif.shadow_wr.data <= shadow_word(cfg, f);
+      end
+      @(posedge vif.clk);
+      vif.shadow_wr.valid <= 1'b0;
+      model.write_shadow(instrument, cfg);
+      for (int f = 0; f < 8; f++) begin
+        @(posedge vif.clk);
+        vif.shadow_rd_en <= 1'b1;
+        vif.shadow_rd_instrument <= instr_t'(instrument);
+        vif.shadow_rd_field <= 4'(f);
+        @(posedge vif.clk);
+        vif.shadow_rd_en <= 1'b0;
+        @(posedge vif.clk);
+        if (vif.shadow_rd_data !== shadow_word(cfg, f))
+          mismatch($sformatf("shadow read of instrument %0d field %0d gives %08h, written %08h", instrument,
+                             f, vif.shadow_rd_data, shadow_word(cfg, f)), last_seq);
+      end
+    endtask
+
+    function instr_cfg_t make_cfg(int tick, int lot, int band_low, int levels, int unsigned max_qty,
+                                            int unsigned dwell, mrt_mode_e mrt_mode);
+      instr_cfg_t cfg = '0;
+      cfg.tick = tick;
+      cfg.lot = lot;
+      cfg.band_low = band_low;
+      cfg.band_high = band_low + (levels - 1) * tick;
+      cfg.max_qty = max_qty;
+      cfg.ref_price = band_low;
+      cfg.dwell = dwell;
+      cfg.mrt_mode = mrt_mode;
+      cfg.stp_mode = STP_OFF;
+      return cfg;
+    endfunction
+
+    function instr_cfg_t plain_cfg();
+      return make_cfg(1, 1, 1000, NumLevels, 1_000_000, 0, MRT_OFF);
+    endfunction
+
+    task commit(int instrument, instr_cfg_t cfg, commit_status_e status);
+      drain();
+      write_shadow(instrument, cfg);
+      admin(ADM_COMMIT, instrument, TS_HALTED, 0, 0, 0);
+      expect_status($sformatf("commit of instrument %0d", instrument), status);
+      drain();
+      if (vif.last_commit_status !== status ||
+          (instrument < NumInstruments && vif.last_commit_instrument !== instr_t'(instrument)))
+        mismatch($sformatf("commit of instrument %0d: last commit status %0d of instrument %0d, expected %s",
+                           instrument, vif.last_commit_status, vif.last_commit_instrument, status.name()), last_seq);
+    endtask
+
+    task start_instrument(int instrument, instr_cfg_t cfg);
+      commit(instrument, cfg, CMT_OK);
+      set_state(instrument, TS_CONTINUOUS);
+      expect_status($sformatf("instrument %0d to continuous", instrument), CMT_OK);
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // RESET
+    // ---------------------------------------------------------------------------
+    task reset_engine();
+      vif.rst_n = 1'b0;
+      vif.shadow_wr = '0;
+      vif.shadow_rd_en = 1'b0;
+      vif.shadow_rd_instrument = '0;
+      vif.shadow_rd_field = '0;
+      ev_queue.delete();
+      owed.delete();
+      model.reset();
+      now_ts = ts_base;
+      seq_next = seq_base;
+      pinned = 1'b0;
+      repeat (5) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      do @(posedge vif.clk); while (vif.sweep_done !== 1'b1);
+      if (vif.ev_ready === 1'bx || vif.out_valid !== 1'b0)
+        mismatch($sformatf("after the sweep vif.ev_ready is %b and vif.out_valid %b", vif.ev_ready, vif.out_valid), 0);
+    endtask
+
+    // ===========================================================================
+    // DIRECTED TESTS
+    // ===========================================================================
+    localparam int Buy = 0;
+    localparam int Sell = 1;
+
+    // ---------------------------------------------------------------------------
+    // ORDER TYPES
+    // ---------------------------------------------------------------------------
+    task test_types();
+      instr_cfg_t wide;
+      start_instrument(0, plain_cfg());
+      start_instrument(1, make_cfg(5, 10, -1000, 201, 1_000_000, 0, MRT_OFF));
+      wide = make_cfg(1, 1, 500, 64, 32'hFFFF_FFFF, 0, MRT_OFF);
+      start_instrument(2, wide);
+      open_session(0, 1);
+      open_session(0, 2);
+      open_session(1, 2);
+
+      // limit, partial fill on one level
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h11, price_of(0, 300), 100);
+      expect_kinds("resting ask", "A/L");
+      add(1, 2, 0, Buy, ORD_LIMIT, 'h21, price_of(0, 300), 60);
+      expect_kinds("limit partly filling the ask", "AFF/TL");
+      expect_qty("aggressor fill", 1, 60, 0, 60);
+      expect_true(last_rpt(1).match_id == 1 && last_rpt(2).match_id == 1 && last_rpt(1).price == price_of(0, 300) &&
+                  last_md_item(0).count == 1 && last_md_item(0).side == Buy && last_md_item(0).qty == 60,
+                  "first fill has match ID 1 in both reports and the trade");
+      expect_true(last_md_item(1).mtype == MD_LEVEL && last_md_item(1).side == Sell && last_md_item(1).qty == 40 &&
+                  last_md_item(1).count == 1 && last_md_item(1).price == price_of(0, 300), "level after the fill");
+      expect_qty("resting fill", 2, 60, 40, 60);
+      add(1, 2, 0, Buy, ORD_LIMIT, 'h22, price_of(0, 300), 100);
+      expect_kinds("limit filling and resting", "AFF/TLL");
+      expect_qty("aggressor after fill", 1, 40, 60, 40);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'h12, price_of(0, 299), 60);
+      expect_kinds("sell at a better price than the bid", "AFF/TL");
+
+      // limit over several levels, two orders on one level, remainder rests
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h13, price_of(0, 301), 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h14, price_of(0, 302), 20);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'h15, price_of(0, 302), 15);
+      expect_true(last_md_item(0).qty == 35 && last_md_item(0).count == 2, "level of two orders");
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h16, price_of(0, 303), 30);
+      add(1, 2, 0, Buy, ORD_LIMIT, 'h23, price_of(0, 302), 50);
+      expect_kinds("limit over two levels", "AFFFFFF/TLTTLL");
+      expect_qty("remainder", 5, 15, 5, 45);
+
+      // sell limit over several bid levels
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h17, price_of(0, 250), 10);
+      add(0, 2, 0, Buy, ORD_LIMIT, 'h18, price_of(0, 249), 10);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h19, price_of(0, 248), 10);
+      add(1, 2, 0, Sell, ORD_LIMIT, 'h24, price_of(0, 249), 40);
+      expect_kinds("sell limit over the bids, its own bid first", "AFFFFFF/TLTLTLL");
+      add(0, 2, 0, Buy, ORD_LIMIT, 'h70, price_of(0, 249), 15);
+      expect_kinds("buy taking the resting sell", "AFF/TL");
+      cancel(0, 1, 0, Sell, 'h16);
+      expect_kinds("cancel of the last ask", "X/L");
+      cancel(0, 1, 0, Buy, 'h19);
+      expect_kinds("cancel of the last bid", "X/L");
+
+      // IOC
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h1A, price_of(0, 310), 30);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'h1B, price_of(0, 311), 30);
+      add(1, 2, 0, Buy, ORD_IOC, 'h25, price_of(0, 310), 50);
+      expect_kinds("IOC partly filled", "AFFC/TL");
+      expect_cancelled("IOC remainder", RSN_IOC_REMAINDER, 20);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h71, price_of(0, 312), 10);
+      add(1, 2, 0, Buy, ORD_IOC, 'h26, price_of(0, 320), 50);
+      expect_kinds("IOC over levels", "AFFFFC/TLTL");
+      add(1, 2, 0, Buy, ORD_IOC, 'h27, price_of(0, 200), 50);
+      expect_kinds("IOC without a cross", "AC/");
+      expect_cancelled("IOC without a cross", RSN_IOC_REMAINDER, 50);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h1C, price_of(0, 240), 25);
+      add(1, 2, 0, Sell, ORD_IOC, 'h28, price_of(0, 240), 25);
+      expect_kinds("IOC filled exactly", "AFF/TL");
+
+      // FOK
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h1D, price_of(0, 330), 10);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'h1E, price_of(0, 331), 20);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h1F, price_of(0, 332), 30);
+      add(1, 2, 0, Buy, ORD_FOK, 'h29, price_of(0, 332), 61);
+      expect_kinds("FOK one short", "AC/");
+      expect_cancelled("FOK kill", RSN_FOK_KILL, 61);
+      add(1, 2, 0, Buy, ORD_FOK, 'h2A, price_of(0, 331), 40);
+      expect_kinds("FOK with the deeper level out of its limit", "AC/");
+      add(1, 2, 0, Buy, ORD_FOK, 'h2B, price_of(0, 332), 60);
+      expect_kinds("FOK exactly filled over three levels", "AFFFFFF/TLTLTL");
+      add(1, 2, 0, Buy, ORD_FOK, 'h2C, price_of(0, 400), 5);
+      expect_kinds("FOK on an empty side", "AC/");
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h30, price_of(0, 230), 40);
+      add(0, 2, 0, Buy, ORD_LIMIT, 'h31, price_of(0, 230), 40);
+      add(1, 2, 0, Sell, ORD_FOK, 'h2D, price_of(0, 230), 50);
+      expect_kinds("sell FOK over two orders", "AFFFF/TTL");
+
+      // market
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h32, price_of(0, 340), 10);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'h33, price_of(0, 500), 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h34, price_of(0, 511), 10);
+      add(1, 2, 0, Buy, ORD_MARKET, 'h2E, 0, 50);
+      expect_kinds("market buy with a remainder", "AFFFFFFC/TLTLTL");
+      expect_cancelled("market remainder", RSN_MARKET_REMAIN, 20);
+      add(1, 2, 0, Sell, ORD_MARKET, 'h2F, -77, 20);
+      expect_kinds("market sell partly taking a level", "AFF/TL");
+      add(1, 2, 0, Buy, ORD_MARKET, 'h40, 32'h7FFF_FFFF, 5);
+      expect_kinds("market into an empty side", "AC/");
+      expect_cancelled("market on an empty side", RSN_MARKET_REMAIN, 5);
+
+      // price before time, then time within a level
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h35, price_of(0, 360), 10);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'h36, price_of(0, 360), 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h37, price_of(0, 359), 10);
+      add(1, 2, 0, Buy, ORD_LIMIT, 'h41, price_of(0, 360), 25);
+      expect_kinds("price then time priority", "AFFFFFF/TLTTL");
+      expect_true(last_rpt(2).coid == 'h37 && last_rpt(4).coid == 'h35 && last_rpt(6).coid == 'h36,
+                  "fill order by price then time");
+
+      // negative prices, tick 5, lot 10
+      add(0, 1, 1, Buy, ORD_LIMIT, 'h50, price_of(1, 20), 100);
+      add(0, 2, 1, Buy, ORD_LIMIT, 'h51, price_of(1, 21), 30);
+      add(1, 2, 1, Sell, ORD_IOC, 'h52, price_of(1, 19), 200);
+      expect_kinds("IOC over negative prices", "AFFFFC/TLTL");
+      add(1, 2, 1, Sell, ORD_MARKET, 'h53, 0, 10);
+      expect_kinds("market sell on an empty side", "AC/");
+
+      // aggregates past 32 bits
+      add(0, 1, 2, Sell, ORD_LIMIT, 'h60, price_of(2, 40), 32'hF000_0000);
+      add(0, 2, 2, Sell, ORD_LIMIT, 'h61, price_of(2, 40), 32'hF000_0000);
+      add(0, 1, 2, Sell, ORD_LIMIT, 'h62, price_of(2, 40), 32'hFFFF_FFFF);
+      expect_true(last_md_item(0).qty == 64'h2_DFFF_FFFF, "48-bit level aggregate");
+      add(1, 2, 2, Buy, ORD_LIMIT, 'h63, price_of(2, 40), 32'hFFFF_FFF0);
+      expect_kinds("large fill", "AFFFF/TTL");
+      add(1, 2, 2, Buy, ORD_MARKET, 'h64, 0, 32'hFFFF_FFFF);
+      expect_kinds("large market buy", "AFFFF/TTL");
+      check_state("order types");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // ENGINE REJECTS
+    // ---------------------------------------------------------------------------
+    task test_rejects();
+      start_instrument(0, make_cfg(5, 10, 1000, 512, 5000, 0, MRT_OFF));
+      commit(1, make_cfg(1, 1, 0, 100, 100, 0, MRT_OFF), CMT_OK);
+      open_session(2, 5);
+
+      // closed session first, for every order message
+      add(2, 6, 0, Buy, ORD_LIMIT, 'h1, 1000, 10);
+      expect_reject("new of a closed session", RSN_SESSION_CLOSED);
+      cancel(2, 6, 0, Buy, 'h1);
+      expect_reject("cancel of a closed session", RSN_SESSION_CLOSED);
+      replace(2, 6, 0, Buy, 'h1, 1000, 0);
+      expect_reject("replace of a closed session before its bad quantity", RSN_SESSION_CLOSED);
+      add(2, 6, 1, Buy, ORD_LIMIT, 'h1, 1000, 0);
+      expect_reject("closed session before the state", RSN_SESSION_CLOSED);
+
+      // state
+      add(2, 5, 1, Buy, ORD_LIMIT, 'h2, 5, 0);
+      expect_reject("new while halted before its zero quantity", RSN_STATE);
+      replace(2, 5, 1, Buy, 'h2, 5, 10);
+      expect_reject("replace while halted", RSN_STATE);
+      add(2, 5, 2, Buy, ORD_LIMIT, 'h2, 5, 10);
+      expect_reject("new on an instrument never committed", RSN_STATE);
+
+      // quantity, band, tick, lot
+      add(2, 5, 0, Buy, ORD_LIMIT, 'h3, 900, 0);
+      expect_reject("zero quantity before the band", RSN_QTY_ZERO);
+      expect_true(last_rpt(0).price == 900 && last_rpt(0).qty == 0 && last_rpt(0).leaves == 0 &&
+                  last_rpt(0).coid == 'h3 && last_rpt(0).lane == 2 && last_rpt(0).session == 5 &&
+                  last_rpt(0).ts == now_ts && last_rpt(0).event_seq == last_seq, "reject echoes the message");
+      add(2, 5, 0, Buy, ORD_LIMIT, 'h3, 900, 5010);
+      expect_reject("quantity over the maximum before the band", RSN_QTY_MAX);
+      add(2, 5, 0, Buy, ORD_MARKET, 'h3, 0, 5010);
+      expect_reject("market quantity over the maximum", RSN_QTY_MAX);
+      add(2, 5, 0, Buy, ORD_LIMIT, 'h3, 995, 15);
+      expect_reject("price below the band before the lot", RSN_PRICE_BAND);
+      add(2, 5, 0, Sell, ORD_LIMIT, 'h3, 1000 + 511 * 5 + 5, 10);
+      expect_reject("price above the band", RSN_PRICE_BAND);
+      add(2, 5, 0, Sell, ORD_LIMIT, 'h3, 1003, 15);
+      expect_reject("price off the tick before the lot", RSN_TICK);
+      add(2, 5, 0, Sell, ORD_LIMIT, 'h3, 1000 + 511 * 5, 15);
+      expect_reject("quantity off the lot", RSN_LOT);
+      add(2, 5, 0, Sell, ORD_MARKET, 'h3, 7, 15);
+      expect_reject("market quantity off the lot", RSN_LOT);
+      add(2, 5, 0, Sell, ORD_LIMIT, 'h3, 1000 + 511 * 5, 5000);
+      expect_kinds("band edge and quantity maximum accepted", "A/L");
+      add(2, 5, 0, Buy, ORD_MARKET, 'h4, -123456, 10);
+      expect_kinds("market price outside the band is not checked", "AFF/TL");
+
+      // IDs
+      add(2, 5, 0, Buy, ORD_LIMIT, 'h5, 1000, 10);
+      add(2, 5, 0, Sell, ORD_LIMIT, 'h5, 1500, 10);
+      expect_reject("duplicate ID of a resting order", RSN_DUPLICATE_ID);
+      add(2, 5, 0, Buy, ORD_IOC, 'h5, 1000, 10);
+      expect_reject("duplicate ID of an IOC", RSN_DUPLICATE_ID);
+      open_session(3, 5);
+      add(3, 5, 0, Buy, ORD_LIMIT, 'h5, 1000, 10);
+      expect_kinds("same ID on another lane", "A/L");
+      open_session(2, 7);
+      add(2, 7, 0, Buy, ORD_LIMIT, 'h5, 1000, 10);
+      expect_kinds("same ID in another session", "A/L");
+      add(2, 5, 0, Buy, ORD_MARKET, 'h4, 0, 10);
+      expect_kinds("ID of a filled order used again", "AFF/TL");
+      cancel(2, 5, 0, Buy, 'h77);
+      expect_reject("cancel of an unknown ID", RSN_UNKNOWN_ID);
+      replace(2, 5, 0, Buy, 'h77, 1000, 10);
+      expect_reject("replace of an unknown ID", RSN_UNKNOWN_ID);
+      replace(2, 5, 0, Buy, 'h77, 1001, 10);
+      expect_reject("replace of an unknown ID with a bad tick", RSN_TICK);
+      replace(2, 5, 0, Buy, 'h5, 1000, 0);
+      expect_reject("replace to zero", RSN_QTY_ZERO);
+      replace(2, 5, 0, Buy, 'h5, 1000, 5005);
+      expect_reject("replace over the maximum", RSN_QTY_MAX);
+      replace(2, 5, 0, Buy, 'h5, 990, 10);
+      expect_reject("replace below the band", RSN_PRICE_BAND);
+      replace(2, 5, 0, Buy, 'h5, 1000, 11);
+      expect_reject("replace off the lot", RSN_LOT);
+      cancel(2, 5, 0, Sell, 'h5);
+      expect_reject("cancel on the wrong side", RSN_MISMATCH);
+      cancel(2, 5, 1, Buy, 'h5);
+      expect_reject("cancel on the wrong instrument", RSN_MISMATCH);
+      replace(2, 5, 0, Sell, 'h5, 1000, 20);
+      expect_reject("replace on the wrong side", RSN_MISMATCH);
+      cancel(2, 5, 0, Buy, 'h5);
+      expect_kinds("cancel", "X/L");
+      cancel(2, 5, 0, Buy, 'h5);
+      expect_reject("second cancel", RSN_UNKNOWN_ID);
+      add(2, 5, 0, Sell, ORD_LIMIT, 'h6, 1005, 20);
+      add(3, 5, 0, Buy, ORD_LIMIT, 'h8, 1005, 20);
+      cancel(2, 5, 0, Sell, 'h6);
+      expect_reject("cancel after the last fill", RSN_UNKNOWN_ID);
+
+      // a time event gives nothing
+      time_event(now_ts + 50_000);
+      expect_kinds("time event", "/");
+
+      // halted instrument: cancels pass, session close keeps the orders
+      add(2, 5, 0, Buy, ORD_LIMIT, 'h9, 1010, 10);
+      add(2, 5, 0, Buy, ORD_LIMIT, 'hA, 1010, 10);
+      set_state(0, TS_HALTED);
+      expect_kinds("halt", "M/S");
+      cancel(2, 5, 0, Buy, 'h9);
+      expect_kinds("cancel while halted", "X/L");
+      add(2, 5, 0, Buy, ORD_LIMIT, 'hB, 1010, 10);
+      expect_reject("new while halted", RSN_STATE);
+      set_state(0, TS_CONTINUOUS);
+      close_session(2, 5);
+      cancel(2, 5, 0, Buy, 'hA);
+      expect_reject("cancel after the session closed", RSN_SESSION_CLOSED);
+      open_session(2, 5);
+      cancel(2, 5, 0, Buy, 'hA);
+      expect_kinds("cancel after the session opened again", "X/L");
+      check_state("rejects");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // ADMIN COMMANDS
+    // ---------------------------------------------------------------------------
+    task test_admin();
+      instr_cfg_t cfg;
+
+      // state
+      set_state(0, TS_CONTINUOUS);
+      expect_status("continuous with no live tick", CMT_BAD_TICK);
+      expect_true(last_rpt(0).aux == {8'(CMT_BAD_TICK), 4'b0, 4'(ADM_STATE), 16'(admin_tag - 1)},
+                  "admin report aux");
+      set_state(0, TS_HALTED);
+      expect_kinds("halt of a halted instrument", "M/S");
+      set_state(NumInstruments, TS_HALTED);
+      expect_status("state of an instrument out of range", CMT_BAD_INSTRUMENT);
+      set_state(255, TS_CONTINUOUS);
+      expect_status("state of instrument 255", CMT_BAD_INSTRUMENT);
+
+      // commit checks in order
+      commit(NumInstruments, plain_cfg(), CMT_BAD_INSTRUMENT);
+      cfg = plain_cfg();
+      cfg.tick = 0;
+      cfg.lot = 0;
+      commit(0, cfg, CMT_BAD_TICK);
+      cfg = plain_cfg();
+      cfg.lot = 0;
+      cfg.band_high = cfg.band_low - 1;
+      commit(0, cfg, CMT_BAD_LOT);
+      cfg = plain_cfg();
+      cfg.band_high = cfg.band_low - 1;
+      commit(0, cfg, CMT_BAD_BAND);
+      cfg = make_cfg(4, 1, -100, 10, 100, 0, MRT_OFF);
+      cfg.band_high = cfg.band_high + 2;
+      commit(0, cfg, CMT_BAD_BAND);
+      cfg = make_cfg(3, 1, -100, 513, 100, 0, MRT_OFF);
+      commit(0, cfg, CMT_BAND_TOO_WIDE);
+      cfg = make_cfg(3, 1, -100, 512, 100, 15 * 1024 + 1, MRT_REJECT);
+      commit(0, cfg, CMT_DWELL_TOO_LONG);
+      cfg.dwell = 15 * 1024;
+      commit(0, cfg, CMT_OK);
+      set_state(0, TS_AUCTION);
+      expect_status("call auction is not built", CMT_BAD_STATE);
+      set_state(0, TS_CONTINUOUS);
+      expect_kinds("continuous", "M/S");
+      commit(0, cfg, CMT_NOT_HALTED);
+      cfg = make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF);
+      commit(1, cfg, CMT_OK);
+      set_state(1, TS_CONTINUOUS);
+      set_state(NumInstruments - 1, TS_CONTINUOUS);
+      expect_status("continuous on the last instrument with no tick", CMT_BAD_TICK);
+
+      // settings that need an empty book
+      open_session(4, 9);
+      add(4, 9, 1, Buy, ORD_LIMIT, 'h1, 100, 10);
+      set_state(1, TS_HALTED);
+      cfg.max_qty = 2000;
+      commit(1, cfg, CMT_OK);
+      add(4, 9, 1, Buy, ORD_LIMIT, 'h2, 100, 1500);
+      expect_reject("new while halted after a commit", RSN_STATE);
+      cfg.tick = 2;
+      cfg.band_high = 1022;
+      commit(1, cfg, CMT_BOOK_NOT_EMPTY);
+      cfg = make_cfg(1, 1, 0, 512, 2000, 0, MRT_OFF);
+      cfg.band_high = 510;
+      commit(1, cfg, CMT_BOOK_NOT_EMPTY);
+      cfg = make_cfg(1, 1, 1, 512, 2000, 0, MRT_OFF);
+      commit(1, cfg, CMT_BOOK_NOT_EMPTY);
+      cfg = make_cfg(1, 5, 0, 512, 2000, 800, MRT_REJECT);
+      commit(1, cfg, CMT_OK);
+      set_state(1, TS_CONTINUOUS);
+      add(4, 9, 1, Buy, ORD_LIMIT, 'h2, 100, 1500);
+      expect_kinds("new under the committed maximum", "A/L");
+      add(4, 9, 1, Buy, ORD_LIMIT, 'h3, 100, 12);
+      expect_reject("lot of the new commit", RSN_LOT);
+
+      // bucket shift
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 5);
+      expect_status("bucket shift 5", CMT_BAD_SHIFT);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 21);
+      expect_status("bucket shift 21", CMT_BAD_SHIFT);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_status("bucket shift with orders resting", CMT_BOOK_NOT_EMPTY);
+      at(now_ts + 1000);
+      cancel(4, 9, 1, Buy, 'h1);
+      expect_kinds("cancel after the dwell", "X/L");
+      cancel(4, 9, 1, Buy, 'h2);
+      expect_kinds("cancel after the dwell", "X/L");
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 9);
+      expect_status("bucket shift under a dwell of 15 buckets", CMT_DWELL_TOO_LONG);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 20);
+      expect_status("bucket shift 20", CMT_OK);
+      set_state(0, TS_HALTED);
+      cfg = make_cfg(3, 1, -100, 512, 100, 15 << 20, MRT_REJECT);
+      commit(0, cfg, CMT_OK);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 6);
+      expect_status("bucket shift 6 under a long dwell", CMT_DWELL_TOO_LONG);
+      cfg.dwell = 15 << 6;
+      commit(0, cfg, CMT_OK);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 6);
+      expect_status("bucket shift 6", CMT_OK);
+      cfg.dwell = (15 << 6) + 1;
+      commit(0, cfg, CMT_DWELL_TOO_LONG);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 10);
+      expect_status("bucket shift 10", CMT_OK);
+      check_state("admin statuses");
+
+      // add then halt and a tick commit back to back, once free running and once under backpressure
+      for (int round = 0; round < 2; round++) begin
+        int instrument = 2 + round;
+        drain();
+        gap_percent = 0;
+        ready_percent = (round == 0) ? 100 : 5;
+        cfg = plain_cfg();
+        write_shadow(instrument, cfg);
+        admin(ADM_COMMIT, instrument, TS_HALTED, 0, 0, 0);
+        set_state(instrument, TS_CONTINUOUS);
+        add(4, 9, instrument, Sell, ORD_LIMIT, 'h100 + round, 1200, 10);
+        set_state(instrument, TS_HALTED);
+        admin(ADM_COMMIT, instrument, TS_HALTED, 0, 0, 0);
+        expect_status("commit of the same tick right behind an add and a halt", CMT_OK);
+        set_state(instrument, TS_CONTINUOUS);
+        drain();
+        cfg.tick = 2;
+        cfg.band_high = cfg.band_low + 2 * 300;
+        write_shadow(instrument, cfg);
+        add(4, 9, instrument, Sell, ORD_LIMIT, 'h110 + round, 1201, 10);
+        set_state(instrument, TS_HALTED);
+        admin(ADM_COMMIT, instrument, TS_HALTED, 0, 0, 0);
+        expect_status("tick commit right behind an add and a halt", CMT_BOOK_NOT_EMPTY);
+        cancel(4, 9, instrument, Sell, 'h100 + round);
+        cancel(4, 9, instrument, Sell, 'h110 + round);
+        admin(ADM_COMMIT, instrument, TS_HALTED, 0, 0, 0);
+        expect_status("tick commit right behind the last cancel", CMT_OK);
+        set_state(instrument, TS_CONTINUOUS);
+        add(4, 9, instrument, Sell, ORD_LIMIT, 'h120 + round, 1201, 10);
+        expect_reject("price of the old tick right behind the commit", RSN_TICK);
+        add(4, 9, instrument, Sell, ORD_LIMIT, 'h120 + round, 1202, 10);
+        expect_kinds("price of the new tick", "A/L");
+        add(4, 9, instrument, Buy, ORD_LIMIT, 'h130 + round, 1202, 10);
+        expect_kinds("fill at the new tick", "AFF/TL");
+        set_state(instrument, TS_HALTED);
+        cancel(4, 9, instrument, Buy, 'h130 + round);
+        expect_reject("cancel after its order filled", RSN_UNKNOWN_ID);
+      end
+      ready_percent = 70;
+      check_state("admin back to back");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // REPLACE
+    // ---------------------------------------------------------------------------
+    task test_replace();
+      start_instrument(0, plain_cfg());
+      open_session(0, 1);
+      open_session(0, 2);
+      open_session(1, 1);
+
+      // below or at the filled quantity
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC1, price_of(0, 300), 100);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD1, price_of(0, 300), 30);
+      replace(0, 1, 0, Sell, 'hC1, price_of(0, 300), 20);
+      expect_kinds("replace below the filled quantity", "C/L");
+      expect_cancelled("replace below the filled quantity", RSN_REPLACE_FILLED, 70);
+      cancel(0, 1, 0, Sell, 'hC1);
+      expect_reject("cancel after the replace cancelled it", RSN_UNKNOWN_ID);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC2, price_of(0, 300), 100);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD2, price_of(0, 300), 40);
+      replace(0, 1, 0, Sell, 'hC2, price_of(0, 310), 40);
+      expect_cancelled("replace to the filled quantity at a new price", RSN_REPLACE_FILLED, 60);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC2, price_of(0, 300), 10);
+      expect_kinds("ID of a replace-cancelled order used again", "A/L");
+      cancel(0, 1, 0, Sell, 'hC2);
+
+      // same price and less quantity keeps the place
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC3, price_of(0, 301), 50);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'hE1, price_of(0, 301), 50);
+      replace(0, 1, 0, Sell, 'hC3, price_of(0, 301), 30);
+      expect_kinds("replace keeping priority", "R/L");
+      expect_qty("replace keeping priority", 0, 30, 30, 0);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD3, price_of(0, 301), 40);
+      expect_true(last_rpt(2).coid == 'hC3 && last_rpt(2).qty == 30, "kept place fills first");
+      cancel(0, 2, 0, Sell, 'hE1);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC4, price_of(0, 302), 50);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD4, price_of(0, 302), 10);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'hE2, price_of(0, 302), 50);
+      replace(0, 1, 0, Sell, 'hC4, price_of(0, 302), 30);
+      expect_qty("partly filled replace keeping priority", 0, 30, 20, 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD5, price_of(0, 302), 25);
+      expect_true(last_rpt(2).coid == 'hC4 && last_rpt(2).qty == 20 && last_rpt(4).coid == 'hE2,
+                  "partly filled order keeps its place");
+      cancel(0, 2, 0, Sell, 'hE2);
+
+      // same price, more or equal quantity loses the place
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC5, price_of(0, 303), 50);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'hE3, price_of(0, 303), 50);
+      replace(0, 1, 0, Sell, 'hC5, price_of(0, 303), 60);
+      expect_kinds("replace raising the quantity", "R/L");
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD6, price_of(0, 303), 55);
+      expect_true(last_rpt(2).coid == 'hE3 && last_rpt(4).coid == 'hC5, "raised order goes behind");
+      cancel(0, 1, 0, Sell, 'hC5);
+      add(0, 2, 0, Sell, ORD_LIMIT, 'hE4, price_of(0, 304), 50);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC6, price_of(0, 304), 50);
+      replace(0, 2, 0, Sell, 'hE4, price_of(0, 304), 50);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD7, price_of(0, 304), 10);
+      expect_true(last_rpt(2).coid == 'hC6, "replace to the same quantity goes behind");
+
+      // price change moves the order
+      add(0, 2, 0, Sell, ORD_LIMIT, 'hE5, price_of(0, 306), 50);
+      replace(0, 1, 0, Sell, 'hC6, price_of(0, 306), 45);
+      expect_kinds("replace to another price", "R/LL");
+      expect_true(last_md_item(0).price == price_of(0, 304) && last_md_item(1).price == price_of(0, 306),
+                  "old level then new level");
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD8, price_of(0, 306), 60);
+      expect_true(last_rpt(2).coid == 'hE4, "level 304 first");
+
+      // replace that trades as a limit order
+      add(0, 1, 0, Buy, ORD_LIMIT, 'hC7, price_of(0, 200), 40);
+      replace(0, 1, 0, Buy, 'hC7, price_of(0, 306), 200);
+      expect_kinds("replace crossing and resting", "RFFFF/TTLLL");
+      replace(0, 1, 0, Buy, 'hC7, price_of(0, 306), 100);
+      expect_kinds("replace below the leaves after fills", "R/L");
+      add(0, 2, 0, Sell, ORD_LIMIT, 'hE6, price_of(0, 320), 500);
+      replace(0, 1, 0, Buy, 'hC7, price_of(0, 320), 130);
+      expect_kinds("replace moving across the spread and filling", "RFF/TLL");
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC8, price_of(0, 400), 30);
+      add(0, 2, 0, Buy, ORD_LIMIT, 'hE7, price_of(0, 250), 20);
+      replace(0, 1, 0, Sell, 'hC8, price_of(0, 250), 20);
+      expect_kinds("sell replace filled completely on entry", "RFF/TLL");
+      cancel(0, 1, 0, Sell, 'hC8);
+      expect_reject("cancel of a replace filled on entry", RSN_UNKNOWN_ID);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC8, price_of(0, 400), 30);
+      expect_kinds("ID of a replace filled on entry used again", "A/L");
+
+      // validation of replace
+      set_state(0, TS_HALTED);
+      replace(0, 1, 0, Sell, 'hC8, price_of(0, 401), 30);
+      expect_reject("replace while halted", RSN_STATE);
+      set_state(0, TS_CONTINUOUS);
+      replace(0, 1, 0, Sell, 'hC8, price_of(0, 511) + 1, 30);
+      expect_reject("replace out of the band", RSN_PRICE_BAND);
+      replace(0, 1, 0, Buy, 'hC8, price_of(0, 401), 30);
+      expect_reject("replace on the wrong side", RSN_MISMATCH);
+      replace(0, 1, 0, Sell, 'hC8, price_of(0, 401), 31);
+      expect_kinds("replace", "R/LL");
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hC9, price_of(0, 310), 50);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD9, price_of(0, 310), 20);
+      cancel(0, 1, 0, Sell, 'hC9);
+      expect_qty("cancel of a partly filled order", 0, 30, 0, 20);
+      check_state("replace");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // MINIMUM RESTING TIME
+    // ---------------------------------------------------------------------------
+    task test_dwell();
+      longint unsigned t;
+      start_instrument(2, make_cfg(1, 1, 0, 512, 1000, 1536, MRT_REJECT));
+      start_instrument(0, make_cfg(1, 1, 0, 512, 1000, 3000, MRT_REJECT));
+      start_instrument(1, plain_cfg());
+      start_instrument(3, make_cfg(1, 1, 0, 512, 1000, 15 * 1024, MRT_REJECT));
+      start_instrument(4, make_cfg(1, 1, 0, 512, 1000, 1, MRT_REJECT));
+      open_session(0, 1);
+      open_session(1, 1);
+
+      // 1,536 ns dwell, entry at 2,047 ns: a bit for that bucket must not clear at 3,072 ns
+      at(2047);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h1, 100, 10);
+      at(3072);
+      cancel(0, 1, 2, Buy, 'h1);
+      expect_reject("cancel 1,025 ns after entry under a 1,536 ns dwell", RSN_MRT);
+      at(3582);
+      cancel(0, 1, 2, Buy, 'h1);
+      expect_reject("cancel one ns before the dwell", RSN_MRT);
+      at(3583);
+      cancel(0, 1, 2, Buy, 'h1);
+      expect_kinds("cancel at exactly the dwell", "X/L");
+
+      // cancel and replace at the dwell and one ns before
+      t = 10_000;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h2, 300, 50);
+      at(t + 2999);
+      cancel(0, 1, 0, Sell, 'h2);
+      expect_reject("cancel one ns before the dwell", RSN_MRT);
+      at(t + 3000);
+      cancel(0, 1, 0, Sell, 'h2);
+      expect_kinds("cancel at exactly the dwell", "X/L");
+      t = 20_000;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h3, 300, 50);
+      at(t + 2999);
+      replace(0, 1, 0, Sell, 'h3, 300, 40);
+      expect_reject("replace one ns before the dwell", RSN_MRT);
+      at(t + 3000);
+      replace(0, 1, 0, Sell, 'h3, 300, 40);
+      expect_kinds("replace at exactly the dwell", "R/L");
+      at(t + 3001);
+      replace(0, 1, 0, Sell, 'h3, 300, 30);
+      expect_kinds("replace keeping the entry time", "R/L");
+      at(t + 3002);
+      replace(0, 1, 0, Sell, 'h3, 301, 30);
+      expect_kinds("replace moving the order", "R/LL");
+      at(t + 3002 + 2999);
+      cancel(0, 1, 0, Sell, 'h3);
+      expect_reject("cancel one ns before the dwell from the moving replace", RSN_MRT);
+      at(t + 3002 + 3000);
+      cancel(0, 1, 0, Sell, 'h3);
+      expect_kinds("cancel at the dwell from the moving replace", "X/L");
+
+      // orders of different ages on one level
+      t = 30_000;
+      at(t);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h4, 200, 10);
+      at(t + 2000);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h5, 200, 10);
+      at(t + 3000);
+      cancel(0, 1, 0, Buy, 'h4);
+      expect_kinds("old order on a level with a young one", "X/L");
+      at(t + 3001);
+      cancel(0, 1, 0, Buy, 'h5);
+      expect_reject("young order", RSN_MRT);
+      at(t + 4999);
+      cancel(0, 1, 0, Buy, 'h5);
+      expect_reject("young order one ns before", RSN_MRT);
+      at(t + 5000);
+      cancel(0, 1, 0, Buy, 'h5);
+      expect_kinds("young order at the dwell", "X/L");
+
+      // fills are never blocked
+      t = 40_000;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h6, 320, 50);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h7, 320, 20);
+      expect_kinds("fill of a young order", "AFF/TL");
+      at(t + 100);
+      cancel(0, 1, 0, Sell, 'h6);
+      expect_reject("cancel of a young partly filled order", RSN_MRT);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h8, 320, 30);
+      expect_kinds("young order filled completely", "AFF/TL");
+      at(t + 3000);
+      cancel(0, 1, 0, Sell, 'h6);
+      expect_reject("cancel after the last fill", RSN_UNKNOWN_ID);
+
+      // no dwell check when off, longest dwell, one ns dwell
+      add(0, 1, 1, Buy, ORD_LIMIT, 'h9, 1100, 10);
+      cancel(0, 1, 1, Buy, 'h9);
+      expect_kinds("cancel with MRT off", "X/L");
+      t = 100_000;
+      at(t);
+      add(0, 1, 3, Buy, ORD_LIMIT, 'hA, 100, 10);
+      at(t + 15 * 1024 - 1);
+      cancel(0, 1, 3, Buy, 'hA);
+      expect_reject("cancel one ns before the longest dwell", RSN_MRT);
+      at(t + 15 * 1024);
+      cancel(0, 1, 3, Buy, 'hA);
+      expect_kinds("cancel at the longest dwell", "X/L");
+      add(0, 1, 4, Buy, ORD_LIMIT, 'hB, 100, 10);
+      cancel(0, 1, 4, Buy, 'hB);
+      expect_kinds("cancel at a one ns dwell", "X/L");
+
+      // a dwell raised by commit applies to resting orders
+      t = 200_000;
+      at(t);
+      add(0, 1, 4, Buy, ORD_LIMIT, 'hC, 100, 10);
+      set_state(4, TS_HALTED);
+      commit(4, make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT), CMT_OK);
+      set_state(4, TS_CONTINUOUS);
+      at(t + 4999);
+      cancel(0, 1, 4, Buy, 'hC);
+      expect_reject("cancel under a raised dwell", RSN_MRT);
+      at(t + 5000);
+      cancel(0, 1, 4, Buy, 'hC);
+      expect_kinds("cancel at the raised dwell", "X/L");
+      check_state("dwell");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // BUCKET STAMP WRAP
+    // ---------------------------------------------------------------------------
+    // The level stamps hold 16 bits of the bucket number, so they wrap every 2^16 buckets.
+    task wrap_cases(int shift, int unsigned dwell_short, int unsigned dwell_long);
+      longint unsigned wrap = longint'(1) << (shift + BucketStampWidth);
+      longint unsigned base = (now_ts / wrap + 1) * wrap;
+      string tag = $sformatf("shift %0d", shift);
+
+      // entry before the wrap, cancels after it
+      at(base - 300);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h1, 100, 10);
+      time_event(base + 1);
+      at(base - 300 + dwell_short - 1);
+      cancel(0, 1, 0, Buy, 'h1);
+      expect_reject({tag, ": across the wrap one ns before the dwell"}, RSN_MRT);
+      at(base - 300 + dwell_short);
+      cancel(0, 1, 0, Buy, 'h1);
+      expect_kinds({tag, ": across the wrap at the dwell"}, "X/L");
+
+      // entry right after the wrap
+      at(base + dwell_short + 10);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h2, 100, 10);
+      at(now_ts + dwell_short - 1);
+      cancel(0, 1, 0, Buy, 'h2);
+      expect_reject({tag, ": entry after the wrap, one ns before"}, RSN_MRT);
+      at(now_ts + 1);
+      cancel(0, 1, 0, Buy, 'h2);
+      expect_kinds({tag, ": entry after the wrap, at the dwell"}, "X/L");
+
+      // an old order and a young one on one level across the wrap
+      at(2 * base - dwell_long + 100);
+      add(0, 1, 1, Sell, ORD_LIMIT, 'h3, 300, 10);
+      at(2 * base + 50);
+      add(0, 1, 1, Sell, ORD_LIMIT, 'h4, 300, 10);
+      at(2 * base + 100);
+      cancel(0, 1, 1, Sell, 'h3);
+      expect_kinds({tag, ": old order across the wrap"}, "X/L");
+      cancel(0, 1, 1, Sell, 'h4);
+      expect_reject({tag, ": young order after the wrap"}, RSN_MRT);
+      at(2 * base + 50 + dwell_long);
+      cancel(0, 1, 1, Sell, 'h4);
+      expect_kinds({tag, ": young order at the dwell"}, "X/L");
+
+      // a stamp that comes round to the same value a whole wrap later
+      at(3 * base + 200);
+      add(0, 1, 1, Buy, ORD_LIMIT, 'h5, 200, 10);
+      time_event(3 * base + 200 + wrap / 2);
+      at(3 * base + 200 + wrap + 10);
+      cancel(0, 1, 1, Buy, 'h5);
+      expect_kinds({tag, ": cancel one whole wrap later"}, "X/L");
+      at(now_ts + 1);
+      add(0, 1, 1, Buy, ORD_LIMIT, 'h6, 200, 10);
+      add(0, 1, 1, Buy, ORD_LIMIT, 'h7, 200, 10);
+      at(now_ts + 2 * wrap);
+      cancel(0, 1, 1, Buy, 'h6);
+      expect_kinds({tag, ": cancel two wraps later"}, "X/L");
+      at(now_ts + wrap + 1);
+      add(0, 1, 1, Buy, ORD_LIMIT, 'h8, 200, 10);
+      cancel(0, 1, 1, Buy, 'h8);
+      expect_reject({tag, ": young order beside an old one, same stamp"}, RSN_MRT);
+      cancel(0, 1, 1, Buy, 'h7);
+      expect_kinds({tag, ": old order beside a young one, same stamp"}, "X/L");
+      at(now_ts + dwell_long);
+      cancel(0, 1, 1, Buy, 'h8);
+      expect_kinds({tag, ": young order at the dwell, same stamp"}, "X/L");
+    endtask
+
+    task test_wrap();
+      instr_cfg_t cfg_short = make_cfg(1, 1, 0, 512, 1000, 1000, MRT_REJECT);
+      instr_cfg_t cfg_long = make_cfg(1, 1, 0, 512, 1000, 15000, MRT_REJECT);
+      start_instrument(0, cfg_short);
+      start_instrument(1, cfg_long);
+      open_session(0, 1);
+      wrap_cases(10, 1000, 15000);
+      check_state("wrap at shift 10");
+
+      // a long dwell stops the shift, then shift 6
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 6);
+      expect_status("shift 6 under a 15,000 ns dwell", CMT_DWELL_TOO_LONG);
+      set_state(0, TS_HALTED);
+      set_state(1, TS_HALTED);
+      cfg_short.dwell = 900;
+      cfg_long.dwell = 15 << 6;
+      commit(0, cfg_short, CMT_OK);
+      commit(1, cfg_long, CMT_OK);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 6);
+      expect_status("shift 6", CMT_OK);
+      set_state(0, TS_CONTINUOUS);
+      set_state(1, TS_CONTINUOUS);
+      wrap_cases(6, 900, 15 << 6);
+      check_state("wrap at shift 6");
+
+      // shift 20
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 20);
+      expect_status("shift 20", CMT_OK);
+      set_state(0, TS_HALTED);
+      set_state(1, TS_HALTED);
+      cfg_short.dwell = 3 << 20;
+      cfg_long.dwell = 15 << 20;
+      commit(0, cfg_short, CMT_OK);
+      commit(1, cfg_long, CMT_OK);
+      set_state(0, TS_CONTINUOUS);
+      set_state(1, TS_CONTINUOUS);
+      wrap_cases(20, 3 << 20, 15 << 20);
+      check_state("wrap at shift 20");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // FULL HASH SET
+    // ---------------------------------------------------------------------------
+    task test_dirfull();
+      int set0 = 1234 % DirSetsPerBank;
+      int set1 = 4321 % DirSetsPerBank;
+      longint unsigned key_a[12];
+      longint unsigned key_b[4];
+      start_instrument(0, plain_cfg());
+      open_session(2, 3);
+      open_session(5, 1);
+      open_session(6, 0);
+      foreach (key_a[k]) key_a[k] = coid_for_sets(2, 3, set0, set1, k + 1);
+      foreach (key_b[k]) key_b[k] = coid_for_sets(5, 1, set0, set1, k + 1);
+      foreach (key_a[k]) begin
+        dir_key_t key = dir_key(3'd2, session_t'(3), key_a[k]);
+        expect_true(dir_hash(key, DirHashPoly0) == dir_set_t'(set0) && dir_hash(key, DirHashPoly1) == dir_set_t'(set1),
+                    "built key lands in the chosen sets");
+      end
+
+      // both sets, then the lane's overflow entry, then full
+      for (int k = 0; k < 8; k++) begin
+        add(2, 3, 0, Sell, ORD_LIMIT, key_a[k], price_of(0, 300 + k), 10);
+        expect_kinds("order into the shared sets", "A/L");
+      end
+      expect_true(model.ways_used(0, set0) == 4 && model.ways_used(1, set1) == 4, "both sets full");
+      add(2, 3, 0, Sell, ORD_LIMIT, key_a[8], price_of(0, 320), 10);
+      expect_kinds("order into the lane's overflow entry", "A/L");
+      expect_true(model.cam_used[2], "overflow entry of lane 2 used");
+      add(2, 3, 0, Sell, ORD_LIMIT, key_a[9], price_of(0, 321), 10);
+      expect_reject("both sets and the overflow entry full", RSN_DIRECTORY_FULL);
+      add(2, 3, 0, Buy, ORD_IOC, key_a[9], price_of(0, 100), 10);
+      expect_reject("IOC into a full directory place", RSN_DIRECTORY_FULL);
+      add(2, 3, 0, Sell, ORD_LIMIT, key_a[8], price_of(0, 321), 10);
+      expect_reject("duplicate of the overflow entry", RSN_DUPLICATE_ID);
+      add(2, 3, 0, Sell, ORD_LIMIT, key_a[3], price_of(0, 321), 10);
+      expect_reject("duplicate of a way", RSN_DUPLICATE_ID);
+      check_state("lane 2 overflow entry in use");
+
+      // a second lane uses its own overflow entry
+      add(5, 1, 0, Sell, ORD_LIMIT, key_b[0], price_of(0, 330), 10);
+      expect_kinds("second lane into its overflow entry", "A/L");
+      add(5, 1, 0, Sell, ORD_LIMIT, key_b[1], price_of(0, 331), 10);
+      expect_reject("second lane full", RSN_DIRECTORY_FULL);
+      check_state("lanes 2 and 5 overflow entries in use");
+
+      // the overflow entry is found by cancel and replace and freed by them
+      replace(2, 3, 0, Sell, key_a[8], price_of(0, 322), 20);
+      expect_kinds("replace of the overflow order", "R/LL");
+      cancel(2, 3, 0, Sell, key_a[8]);
+      expect_kinds("cancel of the overflow order", "X/L");
+      add(2, 3, 0, Sell, ORD_LIMIT, key_a[9], price_of(0, 290), 10);
+      expect_kinds("overflow entry taken again", "A/L");
+      add(6, 0, 0, Buy, ORD_LIMIT, 'h99, price_of(0, 290), 10);
+      expect_kinds("fill of the overflow order", "AFF/TL");
+      check_state("overflow entry freed by a fill");
+      add(2, 3, 0, Sell, ORD_LIMIT, key_a[10], price_of(0, 324), 10);
+      expect_kinds("overflow entry after the fill", "A/L");
+      add(2, 3, 0, Buy, ORD_LIMIT, key_a[11], price_of(0, 100), 10);
+      expect_reject("full again", RSN_DIRECTORY_FULL);
+      add(6, 0, 0, Buy, ORD_LIMIT, 'h9A, price_of(0, 400), 10);
+      expect_kinds("fill of the best way order", "AFF/TL");
+      add(5, 1, 0, Sell, ORD_LIMIT, key_b[1], price_of(0, 332), 10);
+      expect_kinds("second lane into the way a fill freed", "A/L");
+      add(5, 1, 0, Sell, ORD_LIMIT, key_b[2], price_of(0, 333), 10);
+      expect_reject("second lane full again", RSN_DIRECTORY_FULL);
+      add(6, 0, 0, Buy, ORD_LIMIT, 'h9B, price_of(0, 200), 10);
+      replace(2, 3, 0, Sell, key_a[10], price_of(0, 200), 10);
+      expect_kinds("overflow order replaced to cross", "RFF/TLL");
+      add(2, 3, 0, Sell, ORD_LIMIT, key_a[11], price_of(0, 340), 10);
+      expect_kinds("overflow entry freed by a replace that filled", "A/L");
+      check_state("full hash set");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // DIRECTORY CAPACITY (DR-2) AND STORE FULL
+    // ---------------------------------------------------------------------------
+    task test_capacity();
+      order_ref_t orders[$];
+      int cam_peak = 0;
+
+      for (int i = 0; i < NumInstruments; i++) start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
+      for (int l = 0; l < NumLanes; l++) for (int s = 0; s < 4; s++) open_session(l, s * 300 + l);
+      drain();
+
+      for (int n = 0; n < NumOrders; n++) begin
+        order_ref_t r;
+        int used = 0;
+        r.lane = $urandom_range(NumLanes - 1);
+        r.session = $urandom_range(3) * 300 + r.lane;
+        r.instrument = $urandom_range(NumInstruments - 1);
+        r.side = $urandom_range(1);
+        do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
+        add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid,
+            (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), $urandom_range(100, 1));
+        expect_kinds($sformatf("random add %0d", n), "A/L");
+        orders.push_back(r);
+        foreach (model.cam_used[l]) used += model.cam_used[l];
+        if (used > cam_peak) cam_peak = used;
+        if (n % 4096 == 4095) begin
+          while (ev_queue.size() >= 256) @(posedge vif.clk);
+          $display("%0d adds sent, %0d overflow entries used in the model at most", n + 1, cam_peak);
+        end
+      end
+      expect_true(model.orders.num() == NumOrders, "store full in the model");
+      check_state("store full");
+
+      add(0, 0, 0, Buy, ORD_LIMIT, 'h1234, 10, 10);
+      expect_reject("add with every handle in use", RSN_STORE_FULL);
+      add(0, 0, 0, Buy, ORD_IOC, 'h1235, 10, 10);
+      expect_reject("IOC with every handle in use", RSN_STORE_FULL);
+      add(orders[0].lane, orders[0].session, 0, Buy, ORD_LIMIT, orders[0].coid, 10, 10);
+      expect_reject("duplicate ID with every handle in use", RSN_DUPLICATE_ID);
+
+      // free some handles, use them again
+      for (int n = 0; n < 300; n++) begin
+        int pick = $urandom_range(orders.size() - 1);
+        order_ref_t r = orders[pick];
+        orders.delete(pick);
+        cancel(r.lane, r.session, r.instrument, r.side, r.coid);
+        expect_kinds("cancel in a full store", "X/L");
+      end
+      for (int n = 0; n < 300; n++) begin
+        order_ref_t r;
+        r.lane = $urandom_range(NumLanes - 1);
+        r.session = $urandom_range(3) * 300 + r.lane;
+        r.instrument = $urandom_range(NumInstruments - 1);
+        r.side = $urandom_range(1);
+        do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
+        add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid,
+            (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), 10);
+        expect_kinds("add into freed handles", "A/L");
+      end
+      add(1, 301, 5, Sell, ORD_LIMIT, 'h5678, 300, 10);
+      expect_reject("store full again", RSN_STORE_FULL);
+      $display("directory: no DIRECTORY_FULL in %0d adds, at most %0d overflow entries in use", NumOrders + 300,
+               cam_peak);
+      expect_true(!model.reason_count.exists(RSN_DIRECTORY_FULL), "no DIRECTORY_FULL in the model");
+      check_state("capacity");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // DIRECTORY DELETES (DR-3)
+    // ---------------------------------------------------------------------------
+    task test_deletes();
+      int set0 = 77;
+      int set1 = 4000 % DirSetsPerBank;
+      longint unsigned key[10];
+      longint unsigned t;
+      start_instrument(0, plain_cfg());
+      start_instrument(1, make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT));
+      open_session(3, 2);
+      open_session(4, 0);
+      foreach (key[k]) key[k] = coid_for_sets(3, 2, set0, set1, k + 1);
+
+      // the fill deletes way 0 of bank 0, then the rest cancel by ID; then a middle way
+      for (int round = 0; round < 3; round++) begin
+        int best = (round == 0) ? 0 : (round == 1) ? 4 : 5;
+        for (int k = 0; k < 9; k++) begin
+          add(3, 2, 0, Sell, ORD_LIMIT, key[k], price_of(0, (k == best) ? 300 : 310 + k), 10 + k);
+          expect_kinds("order into a full set", "A/L");
+        end
+        expect_true(model.ways_used(0, set0) == 4 && model.ways_used(1, set1) == 4 && model.cam_used[3],
+                    "sets and overflow entry full");
+        add(4, 0, 0, Buy, ORD_LIMIT, 'h500 + round, price_of(0, 300), 10 + best);
+        expect_kinds("fill deleting one way", "AFF/TL");
+        for (int k = 0; k < 9; k++) begin
+          if (k == best) continue;
+          cancel(3, 2, 0, Sell, key[k]);
+          expect_kinds($sformatf("cancel %0d after the fill", k), "X/L");
+        end
+        check_state($sformatf("full set round %0d", round));
+      end
+
+      // a partial fill leaves the entry, the full fill of a neighbour does not clobber it
+      for (int k = 0; k < 8; k++) add(3, 2, 0, Sell, ORD_LIMIT, key[k], price_of(0, 300 + k), 10);
+      add(4, 0, 0, Buy, ORD_LIMIT, 'h510, price_of(0, 301), 15);
+      expect_kinds("fill of one order and part of the next", "AFFFF/TLTL");
+      for (int k = 1; k < 8; k++) begin
+        cancel(3, 2, 0, Sell, key[k]);
+        expect_kinds($sformatf("cancel %0d after the partial fill", k), "X/L");
+      end
+
+      // MRT reject keeps the entry, even in a full set
+      t = now_ts + 100;
+      at(t);
+      for (int k = 0; k < 9; k++) add(3, 2, 1, Buy, ORD_LIMIT, key[k], price_of(1, 100 + k), 10);
+      at(t + 1000);
+      for (int k = 0; k < 9; k++) begin
+        cancel(3, 2, 1, Buy, key[k]);
+        expect_reject("cancel before the dwell", RSN_MRT);
+      end
+      replace(3, 2, 1, Buy, key[2], price_of(1, 90), 10);
+      expect_reject("replace before the dwell", RSN_MRT);
+      add(4, 0, 1, Sell, ORD_LIMIT, 'h520, price_of(1, 108), 5);
+      expect_kinds("fill of a young order", "AFF/TL");
+      at(t + 5000 + 8);
+      for (int k = 0; k < 9; k++) begin
+        cancel(3, 2, 1, Buy, key[k]);
+        expect_kinds("cancel after the dwell", "X/L");
+      end
+      check_state("deletes");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // SESSION LISTS (DR-7)
+    // ---------------------------------------------------------------------------
+    task test_sessions();
+      for (int i = 0; i < 4; i++) start_instrument(i, plain_cfg());
+      open_session(1, 7);
+      open_session(2, 8);
+      open_session(1, 9);
+      drain();
+      gap_percent = 0;
+      ready_percent = 100;
+
+      for (int round = 0; round < 2; round++) begin
+        longint unsigned base = 'h1000 * (round + 1);
+        if (round == 1) ready_percent = 30;
+
+        // list O, X, Q, R; cancels of X and Q back to back
+        for (int i = 0; i < 4; i++) add(1, 7, i, Buy, ORD_LIMIT, base + i, price_of(i, 100), 10);
+        cancel(1, 7, 1, Buy, base + 1);
+        expect_kinds("cancel X", "X/L");
+        cancel(1, 7, 2, Buy, base + 2);
+        expect_kinds("cancel Q next to X", "X/L");
+        add(1, 7, 1, Buy, ORD_LIMIT, base + 4, price_of(1, 101), 10);
+        cancel(1, 7, 3, Buy, base + 3);
+        expect_kinds("cancel of the old tail after an add", "X/L");
+        cancel(1, 7, 1, Buy, base + 4);
+        cancel(1, 7, 0, Buy, base + 0);
+        expect_kinds("cancel of the head", "X/L");
+
+        // fill sweep over adjacent orders of one session
+        add(1, 7, 0, Sell, ORD_LIMIT, base + 16, price_of(0, 300), 10);
+        add(1, 7, 0, Sell, ORD_LIMIT, base + 17, price_of(0, 300), 10);
+        add(1, 7, 0, Sell, ORD_LIMIT, base + 18, price_of(0, 301), 10);
+        add(1, 7, 0, Sell, ORD_LIMIT, base + 19, price_of(0, 301), 10);
+        add(1, 7, 0, Sell, ORD_LIMIT, base + 20, price_of(0, 302), 10);
+        add(1, 7, 0, Sell, ORD_LIMIT, base + 21, price_of(0, 303), 10);
+        add(2, 8, 0, Buy, ORD_LIMIT, base + 22, price_of(0, 302), 45);
+        expect_kinds("sweep over five orders", "AFFFFFFFFFF/TTLTTLTL");
+        cancel(1, 7, 0, Sell, base + 20);
+        expect_kinds("cancel of the partly filled survivor", "X/L");
+        cancel(1, 7, 0, Sell, base + 21);
+        expect_kinds("cancel of the untouched survivor", "X/L");
+        cancel(1, 7, 0, Sell, base + 17);
+        expect_reject("cancel of a swept order", RSN_UNKNOWN_ID);
+        add(1, 7, 0, Sell, ORD_LIMIT, base + 16, price_of(0, 305), 10);
+        cancel(1, 7, 0, Sell, base + 16);
+        expect_kinds("ID of a swept order used again", "X/L");
+
+        // sweep taking every other order of the session list
+        for (int k = 0; k < 8; k++)
+          add(1, 7, k % 2, Sell, ORD_LIMIT, base + 32 + k, price_of(k % 2, 300 + k / 2), 10);
+        add(1, 9, 0, Buy, ORD_LIMIT, base + 48, price_of(0, 302), 25);
+        expect_kinds("sweep over alternate list entries", "AFFFFFF/TLTLTL");
+        for (int k = 1; k < 8; k += 2) begin
+          cancel(1, 7, 1, Sell, base + 32 + k);
+          expect_kinds("cancel on the other instrument", "X/L");
+        end
+        cancel(1, 7, 0, Sell, base + 38);
+        expect_kinds("cancel of the last survivor", "X/L");
+        replace(1, 7, 0, Sell, base + 34, price_of(0, 310), 10);
+        expect_reject("replace of a swept order", RSN_UNKNOWN_ID);
+        cancel(1, 7, 0, Sell, base + 36);
+        expect_kinds("cancel of the partly swept order", "X/L");
+
+        // two sessions interleaved, replaces and cancels back to back
+        for (int k = 0; k < 6; k++) begin
+          add(1, 7, k % 4, Buy, ORD_LIMIT, base + 64 + k, price_of(k % 4, 50), 10);
+          add(1, 9, k % 4, Buy, ORD_LIMIT, base + 64 + k, price_of(k % 4, 50), 10);
+        end
+        for (int k = 0; k < 6; k++) replace(1, 7, k % 4, Buy, base + 64 + k, price_of(k % 4, 51), 20);
+        for (int k = 5; k >= 0; k--) cancel(1, 9, k % 4, Buy, base + 64 + k);
+        for (int k = 0; k < 6; k += 2) cancel(1, 7, k % 4, Buy, base + 64 + k);
+        add(2, 8, 0, Sell, ORD_IOC, base + 80, price_of(0, 0), 100);
+        add(2, 8, 1, Sell, ORD_IOC, base + 81, price_of(1, 0), 100);
+        for (int k = 1; k < 6; k += 2) cancel(1, 7, k % 4, Buy, base + 64 + k);
+        check_state($sformatf("sessions round %0d", round));
+      end
+    endtask
+
+    // ===========================================================================
+    // RANDOM TRAFFIC
+    // ===========================================================================
+    order_ref_t recent[$];
+    int         random_instruments[$];
+    int         random_lanes[$];
+    int         random_sessions[$];
+    longint unsigned coid_count;
+    int         halted_until[int];
+    int         random_spread = 16;  // levels an add may land on around the middle
+    int         random_cross = 3;  // of which this many cross the middle
+
+    task random_setup();
+      random_instruments = '{0, 1, 2, NumInstruments - 1};
+      start_instrument(0, make_cfg(1, 1, -100, 512, 1000, 0, MRT_OFF));
+      start_instrument(1, make_cfg(5, 10, -1000, 200, 100_000, 800, MRT_REJECT));
+      start_instrument(2, make_cfg(25, 100, 0, 512, 50_000, 5000, MRT_REJECT));
+      start_instrument(NumInstruments - 1, make_cfg(1, 1, 32'h7FFF_FC00, 512, 32'hFFFF_FFFF, 0, MRT_OFF));
+      random_lanes = '{0, 0, 3, 3, 7, 7, 7};
+      random_sessions = '{0, 1023, 5, 17, 0, 17, 1023};
+      foreach (random_lanes[k]) open_session(random_lanes[k], random_sessions[k]);
+      recent.delete();
+      halted_until.delete();
+    endtask
+
+    function void random_add();
+      int k = $urandom_range(random_lanes.size() - 1);
+      int instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+      int side = $urandom_range(1);
+      instr_cfg_t cfg = model.live[instrument].cfg;
+      int top = model.top_level(instrument);
+      int mid = top / 2;
+      int offset = int'($urandom_range(random_spread)) - random_cross;
+      int level = (side == Buy) ? mid - offset : mid + 1 + offset;
+      int price = price_of(instrument, level);
+      int unsigned qty = cfg.lot * $urandom_range(25, 1);
+      int pick = $urandom_range(99);
+      order_type_e order_type = (pick < 70) ? ORD_LIMIT : (pick < 82) ? ORD_IOC : (pick < 92) ? ORD_FOK : ORD_MARKET;
+      order_ref_t r;
+      case ($urandom_range(199))
+        0: qty = 0;
+        1: qty = cfg.max_qty + cfg.lot;
+        2: price = cfg.band_high + cfg.tick;
+        3: price = cfg.band_low - cfg.tick;
+        4: if (cfg.tick > 1) price = price + 1;
+        5: if (cfg.lot > 1) qty = qty + 1;
+        default: ;
+      endcase
+      r.lane = random_lanes[k];
+      r.session = random_sessions[k];
+      r.instrument = instrument;
+      r.side = side;
+      r.price = price;
+      coid_count++;
+      r.coid = {32'(r.lane * 1024 + r.session), 32'(coid_count)};
+      if ($urandom_range(49) == 0 && recent.size() != 0) begin
+        order_ref_t old = recent[$urandom_range(recent.size() - 1)];
+        r.lane = old.lane;
+        r.session = old.session;
+        r.coid = old.coid;
+      end
+      add(r.lane, r.session, r.instrument, r.side, order_type, r.coid, price, qty);
+      recent.push_back(r);
+      if (recent.size() > 300) void'(recent.pop_front());
+    endfunction
+
+    // a resting order of the model, or null
+    function amp_order pick_live();
+      int index = 0;
+      int target;
+      if (model.orders.num() == 0) return null;
+      target = $urandom_range(model.orders.num() - 1);
+      foreach (model.orders[handle]) begin
+        if (index == target) return model.orders[handle];
+        index++;
+      end
+      return null;
+    endfunction
+
+    // Mostly a resting order, sometimes one that may be gone.
+    function void random_cancel_or_replace(bit is_replace);
+      order_ref_t r = recent[$urandom_range(recent.size() - 1)];
+      amp_order live = pick_live();
+      int instrument;
+      int side;
+      instr_cfg_t cfg;
+      int pick = $urandom_range(99);
+      if (live != null && $urandom_range(3) != 0) begin
+        r.lane = live.lane;
+        r.session = live.session;
+        r.instrument = live.instrument;
+        r.side = live.side;
+        r.coid = live.coid;
+        r.price = live.price;
+      end
+      instrument = r.instrument;
+      side = r.side;
+      cfg = model.live[instrument].cfg;
+      if ($urandom_range(29) == 0) side = 1 - side;
+      if ($urandom_range(39) == 0) instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+      if (!is_replace) begin
+        cancel(r.lane, r.session, instrument, side, r.coid);
+      end else begin
+        int price = r.price;
+        int unsigned qty = cfg.lot * $urandom_range(25, 1);
+        if (pick >= 60) begin
+          int mid = model.top_level(r.instrument) / 2;
+          int offset = int'($urandom_range(random_spread)) - random_cross;
+          price = price_of(r.instrument, (r.side == Buy) ? mid - offset : mid + 1 + offset);
+        end
+        replace(r.lane, r.session, instrument, side, r.coid, price, qty);
+      end
+    endfunction
+
+    // a cancel or replace of a resting order at its dwell or one ns before
+    function void random_dwell_edge();
+      amp_order live = pick_live();
+      longint unsigned due;
+      if (live == null || model.live[live.instrument].cfg.mrt_mode == MRT_OFF) begin
+        random_cancel_or_replace(1'b0);
+        return;
+      end
+      due = live.entry_ts + model.live[live.instrument].cfg.dwell - $urandom_range(1);
+      if (due > now_ts) at(due);
+      if ($urandom_range(1)) cancel(live.lane, live.session, live.instrument, live.side, live.coid);
+      else replace(live.lane, live.session, live.instrument, live.side, live.coid, live.price,
+                   model.live[live.instrument].cfg.lot * $urandom_range(25, 1));
+    endfunction
+
+    task random_traffic(int events);
+      int resume[$];
+      for (int n = 0; n < events; n++) begin
+        int pick = $urandom_range(999);
+        ts_step = ($urandom_range(9) == 0) ? $urandom_range(20_000, 1) : $urandom_range(400, 1);
+
+        // instruments that were halted come back
+        resume.delete();
+        foreach (halted_until[i]) if (halted_until[i] <= n) resume.push_back(i);
+        foreach (resume[k]) begin
+          set_state(resume[k], TS_CONTINUOUS);
+          halted_until.delete(resume[k]);
+        end
+
+        if (pick < 480 || recent.size() == 0) random_add();
+        else if (pick < 720) random_cancel_or_replace(1'b0);
+        else if (pick < 940) random_cancel_or_replace(1'b1);
+        else if (pick < 960) time_event(now_ts + $urandom_range(3000, 1));
+        else if (pick < 965) begin
+          int instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+          if (!halted_until.exists(instrument)) begin
+            set_state(instrument, TS_HALTED);
+            halted_until[instrument] = n + $urandom_range(20, 3);
+          end
+        end else if (pick < 975) begin
+          int k = $urandom_range(random_lanes.size() - 1);
+          close_session(random_lanes[k], random_sessions[k]);
+          random_add();
+          random_cancel_or_replace(1'b0);
+          open_session(random_lanes[k], random_sessions[k]);
+        end else if (pick < 978) begin
+          // settings other than tick and band may change under a resting book
+          int instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+          instr_cfg_t cfg = model.live[instrument].cfg;
+          cfg.max_qty = cfg.lot * $urandom_range(60, 20);
+          if (cfg.mrt_mode != MRT_OFF) cfg.dwell = $urandom_range(6000, 1);
+          if (model.live[instrument].state == TS_CONTINUOUS) set_state(instrument, TS_HALTED);
+          commit(instrument, cfg, CMT_OK);
+          if (!halted_until.exists(instrument)) set_state(instrument, TS_CONTINUOUS);
+        end else begin
+          random_dwell_edge();
+        end
+        if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+      end
+      foreach (halted_until[i]) set_state(i, TS_CONTINUOUS);
+      halted_until.delete();
+    endtask
+
+    // busy: backpressure and idle input; fast: neither; hot: fast on a few levels of one instrument
+    task test_random(string flavor);
+      ready_percent = (flavor == "busy") ? 60 : 100;
+      gap_percent = (flavor == "busy") ? 15 : 0;
+      stall_bursts = (flavor == "busy");
+      random_setup();
+      if (flavor == "hot") begin
+        random_instruments = '{0};
+        random_spread = 4;
+        random_cross = 2;
+      end
+      random_traffic(4000);
+      check_state("random");
+      $display("random: %0d events, %0d fills, %0d reports, %0d market data", seq_next - seq_base, model.fills_done,
+               model.rpt_seq, model.md_seq);
+      foreach (model.reason_count[reason]) begin
+        reason_e name = reason_e'(reason);
+        $display("  reason %0d %s: %0d", reason, name.name(), model.reason_count[reason]);
+      end
+    endtask
+
+    // Reset with events and items in flight, then traffic again from a fresh model.
+    task test_reset();
+      ready_percent = 50;
+      gap_percent = 10;
+      random_setup();
+      random_traffic(300);
+      repeat ($urandom_range(40, 5)) @(posedge vif.clk);
+      $display("reset with %0d events queued and %0d owing items", ev_queue.size(), owed.size());
+      reset_engine();
+      random_setup();
+      random_traffic(600);
+      check_state("after the reset");
+    endtask
+
+    // ===========================================================================
+    // MEASUREMENTS
+    // ===========================================================================
+    task test_throughput();
+      order_ref_t live[$];
+      int measured = 8000;
+      longint unsigned first_seq;
+      longint unsigned last_seq_measured;
+      real per_event;
+      real accept_rate;
+      ready_percent = 100;
+      gap_percent = 0;
+      for (int i = 0; i < NumInstruments; i++) start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
+      for (int l = 0; l < NumLanes; l++) open_session(l, 1);
+      ts_step = 20;
+      for (int n = 0; n < 3000; n++) begin
+        order_ref_t r;
+        r.lane = $urandom_range(NumLanes - 1);
+        r.session = 1;
+        r.instrument = $urandom_range(NumInstruments - 1);
+        r.side = $urandom_range(1);
+        r.price = (r.side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
+        r.coid = n;
+        add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(50, 1));
+        live.push_back(r);
+      end
+      drain();
+
+      // 60% add, 30% cancel, 10% replace, none crossing
+      for (int n = 0; n < measured; n++) begin
+        int pick = $urandom_range(9);
+        if (pick < 6) begin
+          order_ref_t r;
+          r.lane = $urandom_range(NumLanes - 1);
+          r.session = 1;
+          r.instrument = $urandom_range(NumInstruments - 1);
+          r.side = $urandom_range(1);
+          r.price = (r.side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
+          r.coid = 100_000 + n;
+          add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(50, 1));
+          live.push_back(r);
+        end else if (pick < 9) begin
+          int k = $urandom_range(live.size() - 1);
+          cancel(live[k].lane, live[k].session, live[k].instrument, live[k].side, live[k].coid);
+          live.delete(k);
+        end else begin
+          int k = $urandom_range(live.size() - 1);
+          live[k].price = (live[k].side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
+          replace(live[k].lane, live[k].session, live[k].instrument, live[k].side, live[k].coid, live[k].price,
+                  $urandom_range(50, 1));
+        end
+        expect_true(last_reports == 1, "non-crossing event gives one report");
+        if (n == 0) first_seq = last_seq;
+      end
+      last_seq_measured = last_seq;
+      drain();
+      per_event = real'(done_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured);
+      accept_rate = real'(accept_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured - 1);
+      $display("throughput: %.2f cycles per event from first accept to last item, %.2f between accepts (target 8)",
+               per_event, accept_rate);
+      check_state("throughput");
+      if (per_event > 8.0) abort($sformatf("throughput %.2f cycles per event, target 8", per_event));
+    endtask
+
+    // latency of an aggressor that fills that many resting orders, on one level or one level each
+    task fill_latency(int fills, bit spread, output longint unsigned done, output longint unsigned first);
+      longint unsigned seq;
+      drain();
+      for (int k = 0; k < fills; k++)
+        add(0, 1, 0, Sell, ORD_LIMIT, 'h10_000 + coid_count + k, price_of(0, spread ? 300 + k : 300), 10);
+      coid_count += fills;
+      drain();
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h20_000 + coid_count, price_of(0, spread ? 300 + fills - 1 : 300), 10 * fills);
+      coid_count++;
+      expect_true(last_reports == 1 + 2 * fills, "every resting order filled");
+      seq = last_seq;
+      drain();
+      done = done_cycle[seq] - accept_cycle[seq];
+      first = first_cycle[seq] - accept_cycle[seq];
+    endtask
+
+    task test_fill_rate();
+      longint unsigned done_one;
+      longint unsigned done_many;
+      longint unsigned first_one;
+      longint unsigned first_many;
+      real per_fill[2];
+      string layout[2] = '{"on one level", "one per level"};
+      int many = 17;
+      ready_percent = 100;
+      gap_percent = 0;
+      start_instrument(0, plain_cfg());
+      open_session(0, 1);
+      open_session(1, 1);
+      for (int spread = 0; spread < 2; spread++) begin
+        fill_latency(1, spread, done_one, first_one);
+        fill_latency(many, spread, done_many, first_many);
+        per_fill[spread] = real'(done_many - done_one) / real'(many - 1);
+        $display({"fills %s: one fill %0d cycles to the first item and %0d to the last, %0d fills %0d to the last, ",
+                  "%.2f per further fill (target 6)"}, layout[spread], first_one, done_one, many, done_many,
+                 per_fill[spread]);
+      end
+      check_state("fill rate");
+      if (per_fill[0] > 6.0 || per_fill[1] > 6.0)
+        abort($sformatf("%.2f and %.2f cycles per further fill, target 6", per_fill[0], per_fill[1]));
+    endtask
+
+    book_out_t held_out;
+    logic      held;
+
+    // ---------------------------------------------------------------------------
+    // CYCLE PROCESS
+    // ---------------------------------------------------------------------------
+    // Monitor, driver and watchdog run in one process, so that they see one cycle count.
+    task run_cycles();
+      forever begin
+        @(posedge vif.clk);
+        monitor_step();
+        driver_step();
+        watchdog_step();
+        cycle++;
+      end
+    endtask
+
+    task monitor_step();
+      if (!vif.rst_n || !vif.sweep_done) begin
+        vif.out_ready <= 1'b0;
+        held = 1'b0;
+        return;
+      end
+      if (held && (!vif.out_valid || vif.book_out !== held_out))
+        mismatch("book output changed or dropped valid while stalled", last_seq);
+      if (vif.out_valid && vif.out_ready) take_item(vif.book_out);
+      held = vif.out_valid && !vif.out_ready;
+      held_out = vif.book_out;
+      vif.out_ready <= next_ready();
+      if (vif.count.event_done) count_events++;
+      if (vif.count.fill) count_fills++;
+      if (vif.count.reject) count_rejects++;
+    endtask
+
+    task driver_step();
+      if (!vif.rst_n) begin
+        vif.ev_valid <= 1'b0;
+        vif.ev <= '0;
+        return;
+      end
+      if (vif.ev_valid && vif.ev_ready) begin
+        accept_cycle[vif.ev.seq] = cycle;
+        events_accepted++;
+      end
+      if (!vif.ev_valid || vif.ev_ready) begin
+        if (vif.sweep_done && ev_queue.size() != 0 && $urandom_range(99) >= gap_percent) begin
+          vif.ev <= ev_queue.pop_front();
+          vif.ev_valid <= 1'b1;
+        end else begin
+          vif.ev_valid <= 1'b0;
+        end
+      end
+    endtask
+
+    task watchdog_step();
+      if ((vif.ev_valid && vif.ev_ready) || (vif.out_valid && vif.out_ready) || !vif.rst_n) idle_cycles = 0;
+      else if (ev_queue.size() != 0 || vif.ev_valid || owed.size() != 0) idle_cycles++;
+      if (idle_cycles > watchdog_cycles) begin
+        if (owed.size() != 0) show_history(owed[0].seq);
+        abort($sformatf("watchdog: no transfer for %0d cycles, %0d events queued, %0d events owe items",
+                        idle_cycles, ev_queue.size(), owed.size()));
+      end
+      if (cycle > max_cycles) abort($sformatf("watchdog: the test did not end in %0d cycles", max_cycles));
+    endtask
+
+    task run();
+      if (!$value$plusargs("test=%s", test_name)) test_name = "types";
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 50_000;
+      if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
+      if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+      if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 20;
+      if (!$value$plusargs("ts_base=%d", ts_base)) ts_base = 0;
+      if (!$value$plusargs("seq_base=%d", seq_base)) seq_base = 1;
+      keep_going = $test$plusargs("keep_going");
+      verbose = $test$plusargs("verbose");
+      stall_bursts = 1'b0;
+      void'($urandom(seed));
+      $display("book test %s, seed %0d", test_name, seed);
+
+      ts_step = 10;
+      admin_tag = 1;
+      coid_count = 0;
+      reset_engine();
+
+      case (test_name)
+        "types": test_types();
+        "rejects": test_rejects();
+        "admin": test_admin();
+        "replace": test_replace();
+        "dwell": test_dwell();
+        "wrap": test_wrap();
+        "dirfull": test_dirfull();
+        "capacity": test_capacity();
+        "deletes": test_deletes();
+        "sessions": test_sessions();
+        "random": test_random("busy");
+        "random_fast": test_random("fast");
+        "random_hot": test_random("hot");
+        "reset": test_reset();
+        "throughput": test_throughput();
+        "fill_rate": test_fill_rate();
+        default: abort($sformatf("unknown test %s", test_name));
+      endcase
+
+      check_state("end");
+      $display("%0d events sent, %0d accepted, %0d items checked, %0d cycles", seq_next - seq_base, events_accepted,
+               items_seen, cycle);
+      $display("engine counters: %0d event pulses, %0d fill pulses, %0d reject pulses", count_events, count_fills,
+               count_rejects);
+      if (errors != 0) abort(first_error);
+      $display("TEST PASSED");
+      $finish;
+    endtask
+
+    function new(virtual amp_book_if vif);
+      this.vif = vif;
+      model = new();
+    endfunction
+
+  endclass
+
+endpackage

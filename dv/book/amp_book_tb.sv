@@ -1,0 +1,48 @@
+// Engine testbench: sequenced events in, every report and market-data item checked against the reference model.
+`timescale 1ns / 1ps
+
+module amp_book_tb;
+  import amp_book_pkg::*;
+
+  logic clk;
+
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;
+
+  amp_book_if bus (.clk(clk));
+
+  amp_engine u_engine (
+      .clk                   (clk),
+      .rst_n                 (bus.rst_n),
+      .ev_valid              (bus.ev_valid),
+      .ev_ready              (bus.ev_ready),
+      .ev                    (bus.ev),
+      .out_valid             (bus.out_valid),
+      .out_ready             (bus.out_ready),
+      .out                   (bus.book_out),
+      .shadow_wr             (bus.shadow_wr),
+      .shadow_rd_en          (bus.shadow_rd_en),
+      .shadow_rd_instrument  (bus.shadow_rd_instrument),
+      .shadow_rd_field       (bus.shadow_rd_field),
+      .shadow_rd_data        (bus.shadow_rd_data),
+      .last_commit_status    (bus.last_commit_status),
+      .last_commit_instrument(bus.last_commit_instrument),
+      .bucket_shift          (bus.bucket_shift),
+      .instr_state           (bus.instr_state),
+      .count                 (bus.count),
+      .cam_used              (bus.cam_used),
+      .live_orders           (bus.live_orders),
+      .sweep_done            (bus.sweep_done)
+  );
+
+  amp_book_env env;
+
+  initial begin
+    env = new(bus);
+    fork
+      env.run_cycles();
+    join_none
+    env.run();
+  end
+
+endmodule

@@ -1,0 +1,94 @@
+TESTS += book_types
+book_types_TOP  := amp_book_tb
+book_types_F    := dv/book/book_tb.f
+book_types_ARGS := +seed=1 +test=types
+
+TESTS += book_rejects
+book_rejects_TOP  := amp_book_tb
+book_rejects_F    := dv/book/book_tb.f
+book_rejects_ARGS := +seed=2 +test=rejects
+
+TESTS += book_admin
+book_admin_TOP  := amp_book_tb
+book_admin_F    := dv/book/book_tb.f
+book_admin_ARGS := +seed=3 +test=admin
+
+TESTS += book_replace
+book_replace_TOP  := amp_book_tb
+book_replace_F    := dv/book/book_tb.f
+book_replace_ARGS := +seed=4 +test=replace
+
+TESTS += book_dwell
+book_dwell_TOP  := amp_book_tb
+book_dwell_F    := dv/book/book_tb.f
+book_dwell_ARGS := +seed=5 +test=dwell
+
+TESTS += book_wrap
+book_wrap_TOP  := amp_book_tb
+book_wrap_F    := dv/book/book_tb.f
+book_wrap_ARGS := +seed=6 +test=wrap
+
+TESTS += book_dirfull
+book_dirfull_TOP  := amp_book_tb
+book_dirfull_F    := dv/book/book_tb.f
+book_dirfull_ARGS := +seed=7 +test=dirfull
+
+TESTS += book_capacity
+book_capacity_TOP  := amp_book_tb
+book_capacity_F    := dv/book/book_tb.f
+book_capacity_ARGS := +seed=8 +test=capacity +max_cycles=20000000
+
+TESTS += book_deletes
+book_deletes_TOP  := amp_book_tb
+book_deletes_F    := dv/book/book_tb.f
+book_deletes_ARGS := +seed=9 +test=deletes
+
+TESTS += book_sessions
+book_sessions_TOP  := amp_book_tb
+book_sessions_F    := dv/book/book_tb.f
+book_sessions_ARGS := +seed=10 +test=sessions
+
+TESTS += book_random1
+book_random1_TOP  := amp_book_tb
+book_random1_F    := dv/book/book_tb.f
+book_random1_ARGS := +seed=1 +test=random
+
+TESTS += book_random2
+book_random2_TOP  := amp_book_tb
+book_random2_F    := dv/book/book_tb.f
+book_random2_ARGS := +seed=2 +test=random
+
+TESTS += book_random3
+book_random3_TOP  := amp_book_tb
+book_random3_F    := dv/book/book_tb.f
+book_random3_ARGS := +seed=3 +test=random +ts_base=17293822569102704640 +seq_base=140737488355328
+
+TESTS += book_random_fast4
+book_random_fast4_TOP  := amp_book_tb
+book_random_fast4_F    := dv/book/book_tb.f
+book_random_fast4_ARGS := +seed=4 +test=random_fast
+
+TESTS += book_random_hot5
+book_random_hot5_TOP  := amp_book_tb
+book_random_hot5_F    := dv/book/book_tb.f
+book_random_hot5_ARGS := +seed=5 +test=random_hot
+
+TESTS += book_random_hot6
+book_random_hot6_TOP  := amp_book_tb
+book_random_hot6_F    := dv/book/book_tb.f
+book_random_hot6_ARGS := +seed=6 +test=random_hot
+
+TESTS += book_reset
+book_reset_TOP  := amp_book_tb
+book_reset_F    := dv/book/book_tb.f
+book_reset_ARGS := +seed=11 +test=reset
+
+TESTS += book_throughput
+book_throughput_TOP  := amp_book_tb
+book_throughput_F    := dv/book/book_tb.f
+book_throughput_ARGS := +seed=12 +test=throughput
+
+TESTS += book_fill_rate
+book_fill_rate_TOP  := amp_book_tb
+book_fill_rate_F    := dv/book/book_tb.f
+book_fill_rate_ARGS := +seed=13 +test=fill_rate
