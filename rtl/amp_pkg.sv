@@ -11,7 +11,6 @@ package amp_pkg;
   localparam int unsigned NumOrders = 16;
   localparam int unsigned DirSetsPerBank = 2;
   localparam int unsigned SessionsPerLane = 4;
-  localparam int unsigned WheelEntries = 16;
   localparam int unsigned LaneBufferDepth = 4;
 `elsif AMP_CFG_PNR
   localparam int unsigned NumLanes = 8;
@@ -20,7 +19,6 @@ package amp_pkg;
   localparam int unsigned NumOrders = 2048;
   localparam int unsigned DirSetsPerBank = 512;
   localparam int unsigned SessionsPerLane = 1024;
-  localparam int unsigned WheelEntries = 4096;
   localparam int unsigned LaneBufferDepth = 64;
 `else
   localparam int unsigned NumLanes = 8;
@@ -29,14 +27,11 @@ package amp_pkg;
   localparam int unsigned NumOrders = 32768;
   localparam int unsigned DirSetsPerBank = 8192;
   localparam int unsigned SessionsPerLane = 1024;
-  localparam int unsigned WheelEntries = 4096;
   localparam int unsigned LaneBufferDepth = 64;
 `endif
 
   localparam int unsigned DirBanks = 2;
   localparam int unsigned DirWays = 4;
-  localparam int unsigned DirCamEntries = NumLanes;  // one per lane
-  localparam int unsigned WheelSlots = 16;
   localparam int unsigned MrtBuckets = 16;
   localparam int unsigned NumSides = 2;
 
@@ -383,9 +378,6 @@ package amp_pkg;
   } dir_resp_t;
 
   localparam int unsigned DirLookupLatency = 3;  // request cycle to response cycle
-  localparam int unsigned StoreReadLatency = 1;
-  localparam int unsigned LadderReadLatency = 2;
-  localparam int unsigned LevelSearchLatency = 3;
 
   // ---------------------------------------------------------------------------
   // ORDER STORE

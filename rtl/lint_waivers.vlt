@@ -3,3 +3,9 @@
 // Bound checkers disable their assertions on the synchronized reset, which Verilator counts as a
 // synchronous use of an asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*/amp_reset_sync.sv" -match "*second_q*"
+
+// The beat and side counts describe the stream and book layout for the testbenches, which share
+// the package; the RTL takes the same figures from its own field widths.
+lint_off -rule UNUSEDPARAM -file "*/amp_pkg.sv" -match "*'NumSides'*"
+lint_off -rule UNUSEDPARAM -file "*/amp_pkg.sv" -match "*'ReportBeats'*"
+lint_off -rule UNUSEDPARAM -file "*/amp_pkg.sv" -match "*'MdBeats'*"
