@@ -66,7 +66,7 @@ if [ ! -f "$table" ]; then
 # Planned shares of the 30 faults, by the code lines of each unit's RTL (control + datapath): lane_checker 2 (1+1), instrument_ctrl 5 (3+2), order_directory 1 (0+1), order_store 2 (1+1), price_ladder 2 (1+1), publisher 1 (1+0), registers 2 (1+1), sequencer 4 (2+2), match_core 11 (5+6).
 # Code lines when the shares were set: lane_checker 569, instrument_ctrl 1247, order_directory 304, order_store 639, price_ladder 598, publisher 372, registers 660, match_core 3028. The sequencer had no RTL yet and its share assumes about 1000 lines.
 # A unit's share is drawn once its own tests pass (dv/mutants/draw.sh UNIT), and a draw only adds rows. A row leaves the table only if it does not build or its line is gone.
-# Status is the outcome of the last recorded run. A note that begins with "waived:" (two at most) or "equivalent:" accepts a survivor.
+# Status is the outcome of the last recorded run. A survivor passes only if eqy proves it equal to the unchanged RTL (dv/mutants/equiv/ID.eqy) or its note begins with "waived:", which two rows at most may use.
 id	unit	file	line	old	new	class	fault	test	status	note
 EOF
 fi

@@ -2,8 +2,9 @@
 # Usage: dv/mutants/run.sh [--record] [ID...]
 # Applies each row of dv/mutants/mutants.tsv (or only the named ones) to its own copy of rtl/ in
 # build/mutants/ID and runs the row's test on that copy through make, JOBS rows at a time. Each
-# row ends as killed, survived, no-build, timeout or stale (its line is gone or no longer holds
-# the old text). The run fails if a row survived without a waiver or did not build or run.
+# row ends as killed, equivalent (a survivor that eqy proves equal to the unchanged RTL), survived,
+# no-build, timeout or stale (its line is gone or no longer holds the old text). The run fails if
+# a row survived without a waiver or did not build or run.
 # --record writes the outcomes into the status column of the table.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -109,6 +110,20 @@ run_one() {
       detail="$test left no verdict"
     fi
   fi
+
+  # EQUIVALENCE
+  # A survivor with a proof setup in equiv/ is compared with the unchanged RTL by eqy.
+  proof=dv/mutants/equiv/$id.eqy
+  if [ "$outcome" = survived ] && [ -f "$proof" ]; then
+    grep -v -e '^dv/' -e '^+incdir+dv' "$dir/$test.orig.f" | sed "s|^rtl/|$PWD/rtl/|" >"$dir/gold.f"
+    grep -v -e '^dv/' -e '^+incdir+dv' "$dir/$test.f" | sed "s|^$dir/|$PWD/$dir/|" >"$dir/gate.f"
+    if (cd "$dir" && timeout "$timeout_s" eqy -f "$OLDPWD/$proof" -d equiv) >"$dir/equiv.log" 2>&1; then
+      outcome=equivalent
+      detail="eqy proved it equal to the unchanged RTL"
+    else
+      detail="$test passed, and eqy gave no proof (see $dir/equiv.log)"
+    fi
+  fi
   printf '%s\t%s\t%s\n' "$id" "$outcome" "$detail" >"$dir/outcome"
   printf '%-4s %-9s %-16s %-16s %.100s\n' "$id" "$outcome" "$(field "$id" 2)" "$test" "$detail"
 }
@@ -164,10 +179,10 @@ fi
 while IFS=$'\t' read -r id outcome detail; do
   note=$(field "$id" 11)
   case $outcome in
-    killed) ;;
+    killed | equivalent) ;;
     survived)
       case $note in
-        waived:* | equivalent:*) ;;
+        waived:*) ;;
         *) echo "mutants: $id survived"; status=1 ;;
       esac
       ;;
@@ -175,10 +190,11 @@ while IFS=$'\t' read -r id outcome detail; do
   esac
 done <"$results"
 
-echo "unit              rows  killed  survived  other"
+echo "unit              rows  killed  equivalent  survived  other"
 awk -F'\t' 'NR == FNR { if ($1 ~ /^M[0-9]+$/) unit[$1] = $2; next }
-  { u = unit[$1]; rows[u]++; if ($2 == "killed") k[u]++; else if ($2 == "survived") s[u]++; else o[u]++ }
-  END { for (u in rows) printf "%-17s %4d  %6d  %8d  %5d\n", u, rows[u], k[u], s[u], o[u] }' \
+  { u = unit[$1]; rows[u]++
+    if ($2 == "killed") k[u]++; else if ($2 == "equivalent") e[u]++; else if ($2 == "survived") s[u]++; else o[u]++ }
+  END { for (u in rows) printf "%-17s %4d  %6d  %10d  %8d  %5d\n", u, rows[u], k[u], e[u], s[u], o[u] }' \
   "$table" "$results" | sort
 echo "mutants: ${#ids[@]} rows in ${elapsed} s"
 
