@@ -17,7 +17,7 @@ package amp_book_pkg;
     int unsigned     ready_percent;
     int unsigned     gap_percent;
     bit              stall_bursts;
-    longint unsigned ts_base;  // engine time and sequence number of the first event
+    longint unsigned ts_base;  // engine time and sequence number of the first event, given in hex
     longint unsigned seq_base;
     bit              keep_going;  // log mismatches and carry on instead of stopping
     bit              verbose;
@@ -1954,13 +1954,13 @@ package amp_book_pkg;
       if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
       if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
       if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 20;
-      if (!$value$plusargs("ts_base=%d", ts_base)) ts_base = 0;
-      if (!$value$plusargs("seq_base=%d", seq_base)) seq_base = 1;
+      if (!$value$plusargs("ts_base=%h", ts_base)) ts_base = 0;
+      if (!$value$plusargs("seq_base=%h", seq_base)) seq_base = 1;
       keep_going = $test$plusargs("keep_going");
       verbose = $test$plusargs("verbose");
       stall_bursts = 1'b0;
       void'($urandom(seed));
-      $display("book test %s, seed %0d", test_name, seed);
+      $display("book test %s, seed %0d, %0d instruments, %0d orders", test_name, seed, NumInstruments, NumOrders);
 
       ts_step = 10;
       admin_tag = 1;

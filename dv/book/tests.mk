@@ -61,7 +61,7 @@ book_random2_ARGS := +seed=2 +test=random
 TESTS += book_random3
 book_random3_TOP  := amp_book_tb
 book_random3_F    := dv/book/book_tb.f
-book_random3_ARGS := +seed=3 +test=random +ts_base=17293822569102704640 +seq_base=140737488355328
+book_random3_ARGS := +seed=3 +test=random +ts_base=f000000000000000 +seq_base=800000000000
 
 TESTS += book_random_fast4
 book_random_fast4_TOP  := amp_book_tb
@@ -92,3 +92,18 @@ TESTS += book_fill_rate
 book_fill_rate_TOP  := amp_book_tb
 book_fill_rate_F    := dv/book/book_tb.f
 book_fill_rate_ARGS := +seed=13 +test=fill_rate
+
+TESTS += book_pnr_random21
+book_pnr_random21_TOP  := amp_book_tb
+book_pnr_random21_F    := dv/book/book_tb_pnr.f
+book_pnr_random21_ARGS := +seed=21 +test=random
+
+TESTS += book_pnr_dirfull
+book_pnr_dirfull_TOP  := amp_book_tb
+book_pnr_dirfull_F    := dv/book/book_tb_pnr.f
+book_pnr_dirfull_ARGS := +seed=22 +test=dirfull
+
+TESTS += book_pnr_capacity
+book_pnr_capacity_TOP  := amp_book_tb
+book_pnr_capacity_F    := dv/book/book_tb_pnr.f
+book_pnr_capacity_ARGS := +seed=23 +test=capacity

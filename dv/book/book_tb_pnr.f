@@ -1,0 +1,2 @@
++define+AMP_CFG_PNR
+-f dv/book/book_tb.f
