@@ -311,7 +311,10 @@ one engine reject report.
   max_qty), PRICE_BAND (below band_low or above band_high), TICK (price minus
   band_low not a multiple of tick), LOT (quantity not a multiple of lot),
   DUPLICATE_ID (a resting order of the same lane, session and client order ID),
-  STORE_FULL, DIRECTORY_FULL. A market order skips PRICE_BAND and TICK.
+  STORE_FULL, DIRECTORY_FULL. A market order skips PRICE_BAND and TICK. The
+  store and directory checks apply to every new order, including IOC, FOK and
+  market orders that could never rest, so the outcome does not depend on the
+  state of the book.
 * Replace: SESSION_CLOSED, STATE, QTY_ZERO, QTY_MAX, PRICE_BAND, TICK, LOT,
   UNKNOWN_ID, MISMATCH (instrument or side differs from the order's),
   CANCEL_PENDING, MRT.
@@ -583,7 +586,8 @@ For each level the fill loop takes from, in order, an event produces a trade
 message per fill and then one level message when the loop leaves that level or
 ends. It then produces one level message for the level where its order rests or
 from which a cancel or replace removed an order (old level first, for a replace
-that moves). An accepted state change produces one state message.
+that moves). Every accepted STATE command produces one state message, also when
+the instrument was already in that state.
 
 Sequence numbers and merge
 ==========================
