@@ -81,11 +81,11 @@ module amp_seq_liveness
   end
 
   // Only an arrival after the death can revive a lane, so a silent lane whose old watermark is
-  // above the last released timestamp stays dead.
+  // above the last released timestamp stays dead. An arrival in the cycle of the death counts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       heard_q <= 1'b0;
-    end else if (live_q) begin
+    end else if (live_q && !death) begin
       heard_q <= 1'b0;
     end else if (arrival) begin
       heard_q <= 1'b1;

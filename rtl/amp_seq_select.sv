@@ -94,9 +94,11 @@ module amp_seq_select
     end
   end
 
+  // A rejoin decided in this cycle enters the snapshot, because the next decision could find the
+  // lane no longer eligible and leave it out of the watermark test.
   always_ff @(posedge clk) begin
     present_q         <= head_valid;
-    live_q            <= live;
+    live_q            <= live | rejoin;
     may_rejoin_q      <= may_rejoin;
     time_ok_q         <= time_ok;
     above_last_q      <= above_last;

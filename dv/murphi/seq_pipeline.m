@@ -47,6 +47,7 @@ type
     ram_count: 0..RamDepth;
     watermark: ts_t;
     live: boolean;
+    heard: boolean;  -- something arrived since the lane died
     down_pending: boolean;
     rank_base: rank_t;  -- rank registers, rewritten every cycle
     rank_next: rank_t;
@@ -57,6 +58,7 @@ type
     ts: ts_t;
     watermark: ts_t;
     live: boolean;
+    heard: boolean;
     rank: rank_t;
     above_last: boolean;  -- head above the last released timestamp
     watermark_above_last: boolean;
@@ -185,10 +187,18 @@ begin
   return best;
 end;
 
-function rejoin_test(l: lane_t): boolean;
+-- a headless dead lane may not come back on a watermark that holds back a timely winner
+function rejoin_test(l: lane_t; w: lane_or_none_t): boolean;
+var holds_back: boolean;
 begin
-  return snap_valid & !snap[l].live &
-    ((snap[l].present & snap[l].above_last) | (!snap[l].present & snap[l].watermark_above_last));
+  holds_back := false;
+  if w != NumLanes & w != l then
+    holds_back := snap[w].ts <= snap_time & (snap[w].live | snap[w].above_last) &
+      snap[l].watermark < snap[w].ts;
+  endif;
+  return snap_valid & !snap[l].live & snap[l].heard &
+    ((snap[l].present & snap[l].above_last) |
+     (!snap[l].present & snap[l].watermark_above_last & !holds_back));
 end;
 
 function blocked(w: lane_t): boolean;
@@ -237,11 +247,13 @@ begin
   decided_down := NumLanes;
   any_rejoin := false;
   w := NumLanes;
-  for l: lane_t do
-    decided_rejoin[l] := rejoin_test(l);
-  endfor;
   if snap_valid then
     w := winner();
+  endif;
+  for l: lane_t do
+    decided_rejoin[l] := rejoin_test(l, w);
+  endfor;
+  if snap_valid then
     for l: lane_t do
       if decided_rejoin[l] then any_rejoin := true; endif;
       if lane[l].down_pending & decided_down = NumLanes then decided_down := l; endif;
@@ -370,7 +382,10 @@ begin
   snap_time := time_bus - Hold;
   for l: lane_t do
     snap[l].present := lane[l].head_valid;
-    snap[l].live := lane[l].live;
+    -- a rejoin of this cycle's decision is in the snapshot, because the next decision may no
+    -- longer find the lane eligible to rejoin
+    snap[l].live := lane[l].live | decided_rejoin[l];
+    snap[l].heard := lane[l].heard;
     snap[l].watermark := lane[l].watermark;
     snap[l].watermark_above_last := lane[l].watermark > last_released;
     if lane[l].head_valid then
@@ -394,6 +409,12 @@ begin
 
   -- lanes: live flag, pop, refill, arrival
   for l: lane_t do
+    -- an arrival in the cycle of the death counts as heard after it
+    if lane[l].live & !(timeout[l] & held(l) = 0) then
+      lane[l].heard := false;
+    elsif arrival[l] != 0 then
+      lane[l].heard := true;
+    endif;
     if decided_rejoin[l] then
       lane[l].live := true;
     endif;
@@ -488,6 +509,7 @@ startstate "reset"
     lane[l].ram_count := 0;
     lane[l].watermark := 0;
     lane[l].live := true;
+    lane[l].heard := false;
     lane[l].down_pending := false;
     lane[l].rank_base := rank_of(l, 0);
     lane[l].rank_next := rank_of(l, 0);

@@ -41,6 +41,7 @@ type
     count: count_t;
     watermark: ts_t;
     live: boolean;
+    heard: boolean;  -- something arrived since the lane died
     down_pending: boolean;
     last_out: ts_t;  -- book side: last released or rejected timestamp of the lane
   end;
@@ -135,6 +136,16 @@ function is_late(c: lane_t): boolean;
 begin
   return !lane[c].live & lane[c].buffer[0] <= last_released;
 end;
+
+-- the watermark of lane l is below a candidate that only watermarks hold back
+function holds_back(l: lane_t): boolean;
+var c: lane_or_none_t;
+begin
+  c := candidate();
+  return c != NumLanes & c != l & !is_late(c) & time_bus >= lane[c].buffer[0] + Hold &
+    lane[l].watermark < lane[c].buffer[0];
+end;
+
 
 -- releasable point, -1 when the time bus is still inside the first hold window
 function release_point(): -1..TimeMax;
@@ -247,6 +258,9 @@ ruleset l: lane_t do
       error "lane timestamp not increasing";
     endif;
     lane[l].watermark := lane[l].channel.ts;
+    if !lane[l].live then
+      lane[l].heard := true;
+    endif;
     if lane[l].channel.kind = ORDER then
       lane[l].buffer[lane[l].count] := lane[l].channel.ts;
       lane[l].count := lane[l].count + 1;
@@ -263,13 +277,15 @@ ruleset l: lane_t do
     lane[l].down_pending := true;
   endrule;
 
-  -- a dead lane's head, or its watermark when it has none, against the last released timestamp
+  -- a dead lane's head, or its watermark when it has none, against the last released
+  -- timestamp; the watermark must also leave a timely candidate free
   rule "rejoin"
-    !lane[l].live &
+    !lane[l].live & lane[l].heard &
     ((lane[l].count > 0 & lane[l].buffer[0] > last_released) |
-     (lane[l].count = 0 & lane[l].watermark > last_released))
+     (lane[l].count = 0 & lane[l].watermark > last_released & !holds_back(l)))
   ==>
     lane[l].live := true;
+    lane[l].heard := false;
   endrule;
 endruleset;
 
@@ -323,7 +339,10 @@ begin
     elsif c != NumLanes & releasable(c) then
       t := lane[c].buffer[0];
       assert lane[c].live | t > last_released "late message released";
-      lane[c].live := true;
+      if !lane[c].live then
+        lane[c].live := true;
+        lane[c].heard := false;
+      endif;
       book_receive(EV_MESSAGE, c, t);
       pop(c);
       if group_active & t = last_released then
@@ -358,6 +377,7 @@ startstate "reset"
     lane[l].count := 0;
     lane[l].watermark := 0;
     lane[l].live := true;
+    lane[l].heard := false;
     lane[l].down_pending := false;
     lane[l].last_out := 0;
   endfor;

@@ -578,6 +578,42 @@ task automatic test_rejoin_time();
   wait_drained(4000);
 endtask
 
+// a lane revived by a heartbeat stays in the watermark test in the decision right after its
+// rejoin, even when a timely head arrives meanwhile that its watermark now holds back
+task automatic test_rejoin_snapshot();
+  configure(64, 60);
+  bucket_shift = bucket_shift_t'(20);
+  for (int unsigned l = 2; l < NumLanes; l++) begin
+    keepalive[l] = 6;
+  end
+  for (int unsigned offset = 0; offset < 8; offset++) begin
+    ts_t last;
+    repeat (150) @(posedge clk);
+    if (health[0].live || health[1].live) begin
+      fail("rejoin snapshot: lanes 0 and 1 must be dead");
+    end
+    send(2, MSG_NEW, last_sent[2] + 1, cycle);
+    repeat (30) @(posedge clk);
+    last = released[released.size()-1].ts;
+    send(1, MSG_HEARTBEAT, later(last_sent[1] + 1, last + 1), cycle);
+    send(0, MSG_NEW, later(last_sent[0] + 1, last + 5), cycle + offset);
+    send(1, MSG_NEW, last + 3, cycle + 20);
+    send(1, MSG_HEARTBEAT, last + 10, cycle + 21);
+    repeat (40) @(posedge clk);
+  end
+  for (int unsigned l = 2; l < NumLanes; l++) begin
+    keepalive[l] = 0;
+  end
+  close_lanes(0);
+  wait_drained(4000);
+  // lane 1's message is late when the head of lane 0 went first
+  $display("rejoin snapshot: lane 1 released %0d, rejected late %0d", released_count(1),
+           rejected.size());
+  if (released_count(0) != 8 || released_count(1) + rejected.size() != 8) begin
+    fail("rejoin snapshot: eight messages of each lane expected");
+  end
+endtask
+
 // a lane-down event goes out ahead of the messages of the lane's rejoin
 task automatic test_down_order();
   configure(64, 80);
@@ -684,6 +720,7 @@ task automatic run_test(string name);
     "dead_lane":          test_dead_lane();
     "rejoin_time":        test_rejoin_time();
     "down_order":         test_down_order();
+    "rejoin_snapshot":    test_rejoin_snapshot();
     "reset":              test_reset();
     "random_timeouts":    test_random_timeouts();
     "idle":               test_idle();
