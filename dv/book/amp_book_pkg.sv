@@ -19,6 +19,7 @@ package amp_book_pkg;
     bit              stall_bursts;
     longint unsigned ts_base;  // engine time and sequence number of the first event, given in hex
     longint unsigned seq_base;
+    int              random_events;
     bit              keep_going;  // log mismatches and carry on instead of stopping
     bit              verbose;
 
@@ -1485,6 +1486,119 @@ package amp_book_pkg;
     endtask
 
     // ---------------------------------------------------------------------------
+    // BACK-TO-BACK EVENTS ON ONE ORDER OR LEVEL
+    // ---------------------------------------------------------------------------
+    task test_hazards();
+      int set0 = 999;
+      int set1 = 3000 % DirSetsPerBank;
+      start_instrument(0, plain_cfg());
+      start_instrument(1, plain_cfg());
+      open_session(0, 1);
+      open_session(1, 1);
+      drain();
+      gap_percent = 0;
+      for (int round = 0; round < 2; round++) begin
+        longint unsigned base = 'h100 * (round + 1);
+        longint unsigned key[9];
+        longint unsigned spare = coid_for_sets(0, 1, set0, set1, 100 * round + 50);
+        ready_percent = (round == 0) ? 100 : 35;
+
+        // one order: add, replace, cancel in a row
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 1, price_of(0, 100), 10);
+        cancel(0, 1, 0, Buy, base + 1);
+        expect_kinds("cancel right behind its add", "X/L");
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 1, price_of(0, 100), 10);
+        expect_kinds("ID used again right behind its cancel", "A/L");
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 1, price_of(0, 101), 10);
+        expect_reject("duplicate right behind the add", RSN_DUPLICATE_ID);
+        replace(0, 1, 0, Buy, base + 1, price_of(0, 102), 20);
+        replace(0, 1, 0, Buy, base + 1, price_of(0, 102), 15);
+        expect_kinds("replace keeping priority right behind a moving replace", "R/L");
+        replace(0, 1, 0, Buy, base + 1, price_of(0, 100), 15);
+        cancel(0, 1, 0, Buy, base + 1);
+        expect_qty("cancel right behind two replaces", 0, 15, 0, 0);
+
+        // fill, then a cancel or replace of the same order
+        add(0, 1, 0, Sell, ORD_LIMIT, base + 2, price_of(0, 300), 10);
+        add(1, 1, 0, Buy, ORD_LIMIT, base + 3, price_of(0, 300), 10);
+        cancel(0, 1, 0, Sell, base + 2);
+        expect_reject("cancel right behind the fill", RSN_UNKNOWN_ID);
+        add(0, 1, 0, Sell, ORD_LIMIT, base + 2, price_of(0, 300), 10);
+        add(1, 1, 0, Buy, ORD_IOC, base + 4, price_of(0, 300), 4);
+        replace(0, 1, 0, Sell, base + 2, price_of(0, 300), 4);
+        expect_cancelled("replace to the filled quantity right behind the fill", RSN_REPLACE_FILLED, 6);
+        add(0, 1, 0, Sell, ORD_LIMIT, base + 2, price_of(0, 300), 10);
+        expect_kinds("ID used again right behind the replace cancel", "A/L");
+        add(1, 1, 0, Buy, ORD_IOC, base + 5, price_of(0, 300), 3);
+        add(1, 1, 0, Buy, ORD_IOC, base + 6, price_of(0, 300), 3);
+        add(1, 1, 0, Buy, ORD_IOC, base + 7, price_of(0, 300), 3);
+        expect_qty("third fill in a row on one order", 2, 3, 1, 9);
+        add(1, 1, 0, Buy, ORD_FOK, base + 8, price_of(0, 300), 2);
+        expect_kinds("FOK larger than what three fills left", "AC/");
+        add(1, 1, 0, Buy, ORD_FOK, base + 9, price_of(0, 300), 1);
+        expect_kinds("FOK taking the last unit", "AFF/TL");
+
+        // best price moves between events
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 10, price_of(0, 200), 10);
+        cancel(0, 1, 0, Buy, base + 10);
+        add(1, 1, 0, Sell, ORD_IOC, base + 11, price_of(0, 200), 10);
+        expect_kinds("IOC at a best bid just cancelled", "AC/");
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 12, price_of(0, 200), 10);
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 13, price_of(0, 199), 10);
+        add(1, 1, 0, Sell, ORD_FOK, base + 14, price_of(0, 199), 20);
+        expect_kinds("FOK over two levels just added", "AFFFF/TLTL");
+        add(0, 1, 0, Sell, ORD_LIMIT, base + 15, price_of(0, 320), 10);
+        add(1, 1, 0, Buy, ORD_MARKET, base + 16, 0, 10);
+        add(1, 1, 0, Buy, ORD_MARKET, base + 17, 0, 10);
+        expect_kinds("market right behind the sweep of the only ask", "AC/");
+        add(0, 1, 0, Sell, ORD_LIMIT, base + 18, price_of(0, 330), 10);
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 19, price_of(0, 250), 10);
+        replace(0, 1, 0, Buy, base + 19, price_of(0, 330), 10);
+        expect_kinds("replace crossing an ask just added", "RFF/TLL");
+        add(0, 1, 0, Sell, ORD_LIMIT, base + 20, price_of(0, 330), 10);
+        replace(0, 1, 0, Sell, base + 20, price_of(0, 331), 10);
+        add(1, 1, 0, Buy, ORD_LIMIT, base + 21, price_of(0, 330), 10);
+        expect_kinds("buy at a level a replace just left", "A/L");
+        cancel(1, 1, 0, Buy, base + 21);
+        cancel(0, 1, 0, Sell, base + 20);
+
+        // a full set opens up for one add
+        foreach (key[k]) key[k] = coid_for_sets(0, 1, set0, set1, 100 * round + k + 1);
+        for (int k = 0; k < 9; k++) add(0, 1, 1, Sell, ORD_LIMIT, key[k], price_of(1, 300 + k), 10);
+        add(0, 1, 1, Sell, ORD_LIMIT, base + 22, price_of(1, 400), 10);
+        expect_true(model.cam_used[0], "sets and overflow entry of lane 0 full");
+        add(0, 1, 1, Sell, ORD_LIMIT, spare, price_of(1, 400), 10);
+        expect_reject("full sets and overflow entry", RSN_DIRECTORY_FULL);
+        cancel(0, 1, 1, Sell, key[2]);
+        add(0, 1, 1, Sell, ORD_LIMIT, spare, price_of(1, 401), 10);
+        expect_kinds("add right behind the cancel that freed a way", "A/L");
+        add(1, 1, 1, Buy, ORD_LIMIT, base + 23, price_of(1, 300), 10);
+        add(0, 1, 1, Sell, ORD_LIMIT, key[2], price_of(1, 402), 10);
+        expect_kinds("add right behind the fill that freed a way", "A/L");
+        cancel(0, 1, 1, Sell, spare);
+        for (int k = 1; k < 9; k++) cancel(0, 1, 1, Sell, key[k]);
+        cancel(0, 1, 1, Sell, base + 22);
+
+        // state change between adds
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 24, price_of(0, 100), 10);
+        set_state(0, TS_HALTED);
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 25, price_of(0, 100), 10);
+        expect_reject("add right behind the halt", RSN_STATE);
+        cancel(0, 1, 0, Buy, base + 24);
+        set_state(0, TS_CONTINUOUS);
+        add(0, 1, 0, Buy, ORD_LIMIT, base + 25, price_of(0, 100), 10);
+        expect_kinds("add right behind the restart", "A/L");
+        close_session(0, 1);
+        replace(0, 1, 0, Buy, base + 25, price_of(0, 101), 10);
+        expect_reject("replace right behind the session close", RSN_SESSION_CLOSED);
+        open_session(0, 1);
+        cancel(0, 1, 0, Buy, base + 25);
+        expect_kinds("cancel right behind the session open", "X/L");
+        check_state($sformatf("hazards round %0d", round));
+      end
+    endtask
+
+    // ---------------------------------------------------------------------------
     // SESSION LISTS (DR-7)
     // ---------------------------------------------------------------------------
     task test_sessions();
@@ -1751,7 +1865,7 @@ package amp_book_pkg;
         random_spread = 4;
         random_cross = 2;
       end
-      random_traffic(4000);
+      random_traffic(random_events);
       check_state("random");
       $display("random: %0d events, %0d fills, %0d reports, %0d market data", seq_next - seq_base, model.fills_done,
                model.rpt_seq, model.md_seq);
@@ -1956,6 +2070,7 @@ package amp_book_pkg;
       if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 20;
       if (!$value$plusargs("ts_base=%h", ts_base)) ts_base = 0;
       if (!$value$plusargs("seq_base=%h", seq_base)) seq_base = 1;
+      if (!$value$plusargs("events=%d", random_events)) random_events = 4000;
       keep_going = $test$plusargs("keep_going");
       verbose = $test$plusargs("verbose");
       stall_bursts = 1'b0;
@@ -1978,6 +2093,7 @@ package amp_book_pkg;
         "capacity": test_capacity();
         "deletes": test_deletes();
         "sessions": test_sessions();
+        "hazards": test_hazards();
         "random": test_random("busy");
         "random_fast": test_random("fast");
         "random_hot": test_random("hot");

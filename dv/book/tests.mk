@@ -107,3 +107,8 @@ TESTS += book_pnr_capacity
 book_pnr_capacity_TOP  := amp_book_tb
 book_pnr_capacity_F    := dv/book/book_tb_pnr.f
 book_pnr_capacity_ARGS := +seed=23 +test=capacity
+
+TESTS += book_hazards
+book_hazards_TOP  := amp_book_tb
+book_hazards_F    := dv/book/book_tb.f
+book_hazards_ARGS := +seed=14 +test=hazards
