@@ -13,4 +13,6 @@ rtl/amp_seq_liveness.sv
 rtl/amp_seq_select.sv
 rtl/amp_seq_time_point.sv
 rtl/amp_sequencer.sv
+rtl/amp_seq_stream_check.sv
+rtl/amp_sequencer_sva.sv
 dv/seq/amp_sequencer_tb.sv
