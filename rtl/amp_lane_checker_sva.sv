@@ -60,7 +60,8 @@ module amp_lane_checker_sva
     ingress_beat_q <= {s_tlast, s_tdata};
   end
 
-  // Checks start the cycle after reset ends, so rst_n is only used as a reset.
+  // Checks start the cycle after reset ends. The disable also takes rst_n itself, because a
+  // random start state can leave live_q set until the first edge inside reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
@@ -71,50 +72,54 @@ module amp_lane_checker_sva
 
   // INGRESS HANDSHAKE
   assume_ingress_stable :
-  assume property (@(posedge clk) disable iff (!live_q) ingress_held |=> ingress_same);
+  assume property (@(posedge clk) disable iff (!rst_n || !live_q) ingress_held |=> ingress_same);
 
   assert_ready_in_reset :
   assert property (@(posedge clk) !live_q |-> !s_tready);
 
   assert_ready_after_init :
-  assert property (@(posedge clk) disable iff (!live_q) !init_done |-> !s_tready);
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) !init_done |-> !s_tready);
 
   // OUTPUT HANDSHAKES
   assert_msg_stable :
-  assert property (@(posedge clk) disable iff (!live_q) msg_held |=> msg_valid && $stable(msg));
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) msg_held |=> msg_valid && $stable(
+      msg
+  ));
 
   assert_rej_stable :
-  assert property (@(posedge clk) disable iff (!live_q) rej_held |=> rej_valid && $stable(rej));
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) rej_held |=> rej_valid && $stable(
+      rej
+  ));
 
   // QUEUES
   assert_reject_queue_room :
-  assert property (@(posedge clk) disable iff (!live_q) reject_s3 |-> reject_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) reject_s3 |-> reject_room);
 
   assert_message_queue_room :
-  assert property (@(posedge clk) disable iff (!live_q) accept_s3 |-> message_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) accept_s3 |-> message_room);
 
   // OUTCOMES
   assert_one_outcome :
-  assert property (@(posedge clk) disable iff (!live_q) outcome == $past(frame_end, 3));
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) outcome == $past(frame_end, 3));
 
   assert_single_outcome :
-  assert property (@(posedge clk) disable iff (!live_q) !(accept_s3 && reject_s3));
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) !(accept_s3 && reject_s3));
 
   assert_reject_has_reason :
-  assert property (@(posedge clk) disable iff (!live_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
       reject_s3 |-> (reason_s3 != RSN_NONE) && (reason_s3 <= RSN_TS_FUTURE));
 
   assert_pulses :
-  assert property (@(posedge clk) disable iff (!live_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
       !(accept_pulse && reject_pulse) && (reject_pulse == (reject_reason != RSN_NONE)));
 
   // The timestamp compare in s2 reads last_ts_q without a bypass.
   assert_no_timestamp_bypass :
-  assert property (@(posedge clk) disable iff (!live_q) complete_s2 |-> !complete_s3);
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) complete_s2 |-> !complete_s3);
 
   // SESSION WRITES
   assert_no_write_in_sweep :
-  assert property (@(posedge clk) disable iff (!live_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
       session_wr_valid && (session_wr_lane == lane_t'(Lane)) |-> sweep_done);
 
 endmodule
