@@ -1,2 +1,5 @@
-+define+AMP_CFG_PNR
--f dv/book/book_tb.f
+-f rtl/amp_pnr.f
+dv/model/amp_ref_model.sv
+dv/book/amp_book_if.sv
+dv/book/amp_book_pkg.sv
+dv/book/amp_book_tb.sv
