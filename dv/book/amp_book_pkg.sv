@@ -455,7 +455,7 @@ package amp_book_pkg;
         4: return cfg.max_qty;
         5: return cfg.ref_price;
         6: return cfg.dwell;
-        default: return {28'b0, cfg.stp_mode, cfg.mrt_mode};
+        default: return {26'b0, cfg.stp_mode, 2'b00, cfg.mrt_mode};
       endcase
     endfunction
 
