@@ -153,7 +153,7 @@ code name              a message is rejected when
 9    TS_FUTURE         the timestamp is more than the skew bound ahead of ``tod``
 ==== ================= =======================================================================
 
-``tod`` is sampled on the cycle of the eighth beat. Only an accepted message or
+``tod`` is sampled on the handshake cycle of the eighth beat. Only an accepted message or
 heartbeat updates the lane's last accepted timestamp, which is zero after
 reset. A rejected message changes nothing but counters, and produces one lane
 reject report. Rejected frames cost only their own lane's cycles.
@@ -243,12 +243,17 @@ smallest head timestamp, and ``tod`` minus the hold window. When the releasable
 point falls in a later bucket than the last released timestamp, one time event
 stamped with the releasable point is released. Buckets are the timestamp
 shifted right by the bucket shift. Time events produce no report and no
-market data. They only let deferred cancels take effect on time.
+market data, and take no sequence number (their sequence field is zero). They
+only let deferred cancels take effect on time. Because they depend on the time
+bus, event sequence numbers are left a function of the ordered stream alone.
 
 Admin commands from the registers and lane-down events (a lane declared dead
 with cancel-on-disconnect set) wait in a queue. Each goes out at the next
 release slot, ahead of any message, stamped with the last released timestamp,
-and takes its own sequence number.
+and takes its own sequence number. Since time events also move the last
+released timestamp, the stamp of an admin event lies between the timestamp of
+the last released message and the time bus, and is not a function of the
+messages alone.
 
 Engine
 ======
@@ -361,7 +366,8 @@ bank polynomial
 ==== ============
 
 Each set has four ways. An order goes into the set with fewer valid ways (bank
-0 on a tie) and there into the lowest free way. When both sets are full it takes
+0 on a tie) and there into the lowest free way. The place is chosen when the
+event looks up its key, before its own fills remove any entries. When both sets are full it takes
 its lane's overflow entry, one per lane, if that is free. Otherwise it is
 rejected with DIRECTORY_FULL. Entries never move.
 
@@ -388,7 +394,9 @@ names. If the new quantity is at or below the filled quantity, the order is
 cancelled (REPLACE_FILLED). If the price is unchanged and the quantity is
 lower, the order keeps its place and entry time. Otherwise the order leaves its
 level and enters again at the tail of the new level, with the replace's
-timestamp and sequence number as its entry time. It then matches as a limit
+timestamp and sequence number as its entry time. A replace at the same price
+with the same or a larger quantity therefore goes to the tail of its own level
+and gives one level message. It then matches as a limit
 order would. The filled quantity is kept, and the open quantity becomes the
 new quantity minus the filled quantity.
 
@@ -558,6 +566,14 @@ Reports of one event are contiguous and in this order:
 * a replace gives ACK_REPLACE and then fills as a new order does, or one
   CANCELLED with REPLACE_FILLED;
 * an admin command gives one ADMIN.
+
+Fields that a report type does not use are zero. A REJECT echoes the
+message's side, order type, instrument, lane, session, client order ID, price
+and quantity. ACK_NEW, and the CANCELLED of a market order, carry the price of
+the message. ACK_CANCEL and a REPLACE_FILLED cancel carry the order's price and
+its open quantity as the quantity. A LANE_REJECT carries the received type,
+reason, lane, session, instrument, timestamp and client order ID, and zero
+elsewhere. The state byte of market data is zero except in state messages.
 
 Match IDs count fills from 1 after reset. Each fill's two reports and its trade
 message carry the same match ID.

@@ -162,7 +162,9 @@ There are 64 reject counters, one per reason code from 0 to 63. Counter *r*
 counts every lane checker reject, late reject and engine reject with reason
 *r*, and several in one cycle all count. Late rejects are counted when the
 publisher takes them from the sequencer. Reject counters are 32 bits and stop
-at 0xFFFFFFFF. The event and fill counters are 64 bits. A read of a low word
+at 0xFFFFFFFF. The event counter counts every event that leaves the book
+stages, admin and time events included, and the fill counter every fill. Both
+are 64 bits. A read of a low word
 latches the matching high word, so the high word read next belongs to the
 same value.
 
