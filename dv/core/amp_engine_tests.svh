@@ -303,6 +303,63 @@ task automatic test_sets();
   foreach (same[n]) add(1, 0, 64'h7000 + n, n % 4, 1, ORD_LIMIT, 1000, 10, t + 40);
 endtask
 
+// A crossing order right behind a cancel or replace on its instrument, at
+// every gap up to the length of the book stages. It rests at the level that
+// the cancel or replace left or changed, so it reads that level's record
+// while the older event may still be writing it.
+task automatic test_cross_after();
+  ts_t t;
+  int  instruments;
+  int  n;
+  instruments = NumInstruments < 4 ? NumInstruments : 4;
+  setup_books(instruments);
+  t = last_ts + 100;
+  n = 0;
+  for (int kind = 0; kind < 5; kind++) begin
+    for (int gap = 0; gap < 12; gap++) begin
+      int    instrument;
+      int    side;
+      int    step;
+      coid_t best;
+      coid_t behind;
+      int    ids[$];
+      instrument = n % instruments;
+      side = (kind + gap) % 2;
+      step = side ? 1 : -1;
+      best = 64'h1000 + 64'(4 * n);
+      behind = best + 1;
+      n++;
+
+      // one resting order at the best level and one a level behind it
+      add(0, 0, best, instrument, side, ORD_LIMIT, Mid + step, 10, t + 1);
+      add(0, 0, behind, instrument, side, ORD_LIMIT, Mid + 2 * step, 10, t + 2);
+      drain();
+
+      case (kind)
+        0: cancel(0, 0, best, instrument, side, t + 3);
+        1: cancel(0, 0, behind, instrument, side, t + 3);
+        2: replace(0, 0, behind, instrument, side, Mid + step, 10, t + 3);
+        3: replace(0, 0, best, instrument, side, Mid + 3 * step, 10, t + 3);
+        default: replace(0, 0, behind, instrument, side, Mid + 2 * step, 3, t + 3);
+      endcase
+      repeat (gap) @(posedge clk);
+      add(1, 0, best + 2, instrument, 1 - side, ORD_LIMIT, Mid + 2 * step, 40, t + 4);
+      drain();
+
+      // leave the instrument empty for its next turn
+      foreach (model.orders[id]) if (model.orders[id].instrument == instrument) ids.push_back(id);
+      foreach (ids[k]) begin
+        order_t o;
+        o = model.orders[ids[k]];
+        cancel(o.lane, o.session, o.coid, o.instrument, o.side, t + 5);
+      end
+      drain();
+      t = t + 10;
+    end
+  end
+  if (model.live_count != 0) fail($sformatf("%0d orders left at the end", model.live_count));
+endtask
+
 // non-crossing mix of 60% add, 30% cancel and 10% replace on every instrument
 task automatic mix(int n_events, int crossing_percent, int pace, ref longint first_core,
                    ref longint last_core, ref seq_t first_seq, ref seq_t last_seq,
@@ -457,6 +514,7 @@ task automatic run_test(string name);
     "random":     test_random();
     "reset":      test_reset();
     "sets":       test_sets();
+    "cross_after": test_cross_after();
     "throughput": test_throughput();
     "latency":    test_latency();
     default:      fail($sformatf("unknown test %s", name));

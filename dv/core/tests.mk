@@ -67,3 +67,8 @@ TESTS += core_reset
 core_reset_TOP  := amp_engine_tb
 core_reset_F    := dv/core/core_tb.f
 core_reset_ARGS := +seed=3 +test=reset +backpressure=20
+
+TESTS += core_cross_after
+core_cross_after_TOP  := amp_engine_tb
+core_cross_after_F    := dv/core/core_tb.f
+core_cross_after_ARGS := +seed=1 +test=cross_after
