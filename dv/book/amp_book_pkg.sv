@@ -1987,9 +1987,10 @@ package amp_book_pkg;
         fill_latency(1, spread, done_one, first_one);
         fill_latency(many, spread, done_many, first_many);
         per_fill[spread] = real'(done_many - done_one) / real'(many - 1);
-        $display("%s", $sformatf({"fills %s: one fill %0d cycles to the first item and %0d to the last, ",
-                                   "%0d fills %0d to the last, %.2f per further fill (target 6)"},
-                                  layout[spread], first_one, done_one, many, done_many, per_fill[spread]));
+        $display("fills %s: one fill %0d cycles to the first item and %0d to the last,", layout[spread],
+                 first_one, done_one);
+        $display("fills %s: %0d fills %0d to the last, %.2f per further fill (target 6)", layout[spread],
+                 many, done_many, per_fill[spread]);
       end
       check_state("fill rate");
       if (per_fill[0] > 6.0 || per_fill[1] > 6.0)
