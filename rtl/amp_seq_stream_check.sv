@@ -1,4 +1,4 @@
-// Checks of the sequencer's released stream against its accepted messages, for bound assertions and proofs.
+// Checks of the sequencer's released stream against its accepted messages.
 `ifndef SYNTHESIS
 module amp_seq_stream_check
   import amp_pkg::*;
@@ -7,6 +7,10 @@ module amp_seq_stream_check
 ) (
     input logic clk,
     input logic rst_n,
+    input logic init_done,
+    input seq_cfg_t cfg,
+    input logic [NumLanes-1:0] lane_stall,
+    input lane_health_t health[NumLanes],
     input logic [NumLanes-1:0] lane_msg_valid,
     input logic [NumLanes-1:0] lane_msg_ready,
     input lane_msg_t lane_msg[NumLanes],
@@ -22,7 +26,8 @@ module amp_seq_stream_check
     output logic seq_ok,  // consecutive sequence numbers
     output logic time_ok,  // engine time never falls
     output logic lane_order_ok,  // a lane's messages leave once, in order
-    output logic track_ok  // the tracked message leaves as accepted
+    output logic track_ok,  // the tracked message leaves as accepted
+    output logic timeout_ok  // a silent lane leaves within the timeout
 );
 
   localparam int unsigned RankBits = 3;
@@ -156,6 +161,32 @@ module amp_seq_stream_check
       end
     end
   end
+
+  // SILENT LANES
+  // A lane that stays silent beyond the timeout must be out of the watermark test.
+  logic [NumLanes-1:0] lane_timeout_ok;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_silence
+    logic [TimeoutWidth:0] silent_q;
+    logic                  silent;
+
+    assign silent = init_done && cfg.lane_enable[l] && cfg.lane_timeout != '0 && health[l].live &&
+        health[l].level == '0 && !(lane_msg_valid[l] && lane_msg_ready[l]) && !lane_stall[l];
+    assign lane_timeout_ok[l] = !(silent_q > (TimeoutWidth + 1)'(cfg.lane_timeout)) ||
+        !health[l].live;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        silent_q <= '0;
+      end else if (!silent) begin
+        silent_q <= '0;
+      end else if (!silent_q[TimeoutWidth]) begin
+        silent_q <= silent_q + 1'b1;
+      end
+    end
+  end
+
+  assign timeout_ok = &lane_timeout_ok;
 
 endmodule
 `endif

@@ -47,9 +47,15 @@ module amp_sequencer_sva
   logic lane_order_ok;
   logic track_ok;
 
+  logic timeout_ok;
+
   amp_seq_stream_check u_stream (
       .clk           (clk),
       .rst_n         (rst_n),
+      .init_done     (init_done),
+      .cfg           (cfg),
+      .lane_stall    (lane_stall),
+      .health        (health),
       .lane_msg_valid(lane_msg_valid),
       .lane_msg_ready(lane_msg_ready),
       .lane_msg      (lane_msg),
@@ -65,7 +71,8 @@ module amp_sequencer_sva
       .seq_ok        (seq_ok),
       .time_ok       (time_ok),
       .lane_order_ok (lane_order_ok),
-      .track_ok      (track_ok)
+      .track_ok      (track_ok),
+      .timeout_ok    (timeout_ok)
   );
 
   assert property (@(posedge clk) disable iff (!rst_n) order_ok)
@@ -82,6 +89,9 @@ module amp_sequencer_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) track_ok)
   else $error("%m: the tracked message was lost or changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_ok)
+  else $error("%m: a lane silent beyond the timeout is still live");
 
   // LANES
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
@@ -114,27 +124,6 @@ module amp_sequencer_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         death[l] && health[l].level != '0 |-> ev_room)
     else $error("%m: lane %0d timed out with buffered messages during an egress stall", l);
-
-    // A lane that stays silent beyond the timeout is out of the watermark test.
-    logic [TimeoutWidth:0] silent_q;
-    logic                  silent;
-
-    assign silent = init_done && cfg.lane_enable[l] && cfg.lane_timeout != '0 && health[l].live &&
-        health[l].level == '0 && !(lane_msg_valid[l] && lane_msg_ready[l]) && !lane_stall[l];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        silent_q <= '0;
-      end else if (!silent) begin
-        silent_q <= '0;
-      end else if (!silent_q[TimeoutWidth]) begin
-        silent_q <= silent_q + 1'b1;
-      end
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        silent_q > (TimeoutWidth + 1)'(cfg.lane_timeout) |-> !health[l].live)
-    else $error("%m: lane %0d silent beyond the timeout and still live", l);
   end
 
 endmodule
