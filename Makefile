@@ -128,16 +128,17 @@ formal:
 	exit $$status
 
 # COVERAGE
-# Each test is built by Verilator with line coverage, which also counts every branch arm.
+# Each testbench is built once by Verilator with line coverage, which also counts every branch
+# arm, and every test then runs from a random start state.
 VERILATOR_COVERAGE_FLAGS ?= --binary --timing --assert --coverage-line -Wno-fatal --quiet \
-  --timescale 1ns/1ps -j $(JOBS)
+  --timescale 1ns/1ps -j 2
 
 coverage:
 	@mkdir -p $(COVERAGE_DIR)
 	@rm -f $(COVERAGE_DIR)/*.result $(COVERAGE_DIR)/*.dat
-	@for name in $(TESTS); do \
-	  $(MAKE) --no-print-directory coverage-$$name; \
-	done
+	@printf '%s\n' $(foreach name,$(TESTS),'$(name) $($(name)_TOP) $($(name)_F) $($(name)_ARGS)') | \
+	  VERILATOR='$(VERILATOR)' VERILATOR_FLAGS='$(VERILATOR_COVERAGE_FLAGS)' \
+	  dv/coverage_run.sh $(COVERAGE_DIR) $(JOBS)
 	@$(call summarize,$(COVERAGE_DIR))
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat
 	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
@@ -154,15 +155,6 @@ coverage:
 	else \
 	  echo "coverage: below $(COVERAGE_MIN)% (threshold not yet enforced)"; \
 	fi
-
-# Tests that share a testbench and file list share one build.
-coverage_build = $(COVERAGE_DIR)/$($(1)_TOP)-$(subst /,-,$(basename $($(1)_F)))
-
-coverage-%:
-	@dv/run_test.sh $* $(COVERAGE_DIR)/$*.log \
-	  '$(VERILATOR) $(VERILATOR_COVERAGE_FLAGS) -Mdir $(call coverage_build,$*) \
-	   --top-module $($*_TOP) -f $($*_F) -o sim && $(call coverage_build,$*)/sim \
-	   +verilator+seed+1 +verilator+coverage+file+$(COVERAGE_DIR)/$*.dat $($*_ARGS)'
 
 # SYNTHESIS
 synth: check-flow-home

@@ -1,0 +1,29 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Timeouts=1 -G DeadCheck=1 --top amp_seq_formal -F seq_formal.f
+prep -top amp_seq_formal
+async2sync
+dffunmap
+
+[files]
+seq_formal.f
+../../rtl/amp_pkg.sv
+../../rtl/amp_ram_pkg.sv
+../../rtl/amp_ram_flops.sv
+../../rtl/amp_ram_tile_macro.sv
+../../rtl/amp_ram_array.sv
+../../rtl/amp_ram_sp.sv
+../../rtl/amp_ram_1r1w.sv
+../../rtl/amp_fifo.sv
+../../rtl/amp_seq_lane_buffer.sv
+../../rtl/amp_seq_liveness.sv
+../../rtl/amp_seq_select.sv
+../../rtl/amp_seq_time_point.sv
+../../rtl/amp_sequencer.sv
+../../rtl/amp_seq_stream_check.sv
+amp_seq_formal.sv
