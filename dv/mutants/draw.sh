@@ -44,6 +44,10 @@ test_for() {
     amp_lane_checker.sv) echo lane_random_1 ;;
     amp_lane_crc.sv) echo lane_crc_vectors ;;
     amp_lane_session_table.sv) echo lane_session ;;
+    amp_seq_lane_buffer.sv) echo seq_merge_backpressure ;;
+    amp_seq_liveness.sv) echo seq_random_timeouts ;;
+    amp_seq_time_point.sv) echo seq_time_events ;;
+    amp_sequencer.sv | amp_seq_select.sv) echo seq_merge_random ;;
     amp_mrt.sv) echo core_mrt ;;
     amp_core_fill.sv) echo core_fills ;;
     amp_match_core.sv | amp_engine.sv | amp_core_*) echo core_random ;;
@@ -59,6 +63,9 @@ if [ $# -eq 0 ]; then
   echo "usage: $0 UNIT..." >&2
   exit 2
 fi
+
+# Tests as the Makefile registers them, some through a loop
+registered=" $(make -s --no-print-directory --eval 'registered-tests: ; @echo $(TESTS)' registered-tests) "
 
 if [ ! -f "$table" ]; then
   cat >"$table" <<'EOF'
@@ -113,7 +120,7 @@ for unit in "$@"; do
       fault=${choice%%:*}
       site=$(shuf -i "1-${choice##*:}" -n 1 --random-source=<(random_source "$file" "$line" "$fault"))
       test=$(test_for "$(basename "$file")")
-      if [ -z "$test" ] || ! grep -qx "TESTS += $test" dv/*/tests.mk; then
+      if [ -z "$test" ] || [[ $registered != *" $test "* ]]; then
         echo "draw: no registered test for $file" >&2
         exit 1
       fi

@@ -10,7 +10,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-build=build/mutants
+build=${MUTANT_DIR:-build/mutants}
 timeout_s=${MUTANT_TIMEOUT:-900}
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
@@ -73,7 +73,7 @@ run_one() {
 
   # FILE LIST
   if [ -z "${outcome:-}" ]; then
-    list=$(sed -n "s/^${test}_F[[:space:]]*:=[[:space:]]*//p" dv/*/tests.mk | head -n 1)
+    list=$(make -s --no-print-directory --eval "test-list: ; @echo \$(${test}_F)" test-list)
     if [ -z "$list" ] || [ ! -f "$list" ]; then
       outcome=error
       detail="test $test has no file list"
