@@ -20,6 +20,8 @@ rtl/amp_seq_liveness.sv
 rtl/amp_seq_select.sv
 rtl/amp_seq_time_point.sv
 rtl/amp_sequencer.sv
+rtl/amp_seq_stream_check.sv
+rtl/amp_sequencer_sva.sv
 rtl/amp_dir_hash.sv
 rtl/amp_instr_recip.sv
 rtl/amp_instr_table.sv

@@ -23,7 +23,7 @@ module amp_seq_stream_check
     input lane_t track_lane,  // lane of the tracked message
     input logic [CountBits-1:0] track_index,  // its place among the lane's messages
     output logic order_ok,  // (timestamp, rank) order
-    output logic seq_ok,  // consecutive sequence numbers
+    output logic seq_ok,  // consecutive sequence numbers, none on time events
     output logic time_ok,  // engine time never falls
     output logic lane_order_ok,  // a lane's messages leave once, in order
     output logic track_ok,  // the tracked message leaves as accepted
@@ -57,7 +57,7 @@ module amp_seq_stream_check
   rank_t base_q;
   rank_t first_q;
 
-  assign seq_ok = !ev_take || ev.seq == seq_expect_q;
+  assign seq_ok = !ev_take || ev.seq == ((ev.kind == EV_TIME) ? '0 : seq_expect_q);
   assign time_ok = !ev_take || ev.ts >= engine_time_q;
   assign order_ok = !message_take || !active_q || ev.ts > last_ts_q ||
       (ev.ts == last_ts_q && rank_of(
@@ -77,7 +77,9 @@ module amp_seq_stream_check
       base_q        <= '0;
       first_q       <= '0;
     end else if (ev_take) begin
-      seq_expect_q  <= ev.seq + 1'b1;
+      if (ev.kind != EV_TIME) begin
+        seq_expect_q <= ev.seq + 1'b1;
+      end
       engine_time_q <= ev.ts;
       if (ev.kind == EV_TIME) begin
         active_q <= 1'b0;

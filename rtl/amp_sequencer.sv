@@ -313,7 +313,9 @@ module amp_sequencer
       base_q         <= '0;
       first_lane_q   <= '0;
     end else begin
-      if (event_out) begin
+      // Time events depend on the time bus, so they take no number, which leaves the numbering
+      // of every other event a function of the ordered stream.
+      if (event_out && action != ACT_TIME) begin
         seq_q <= seq_q + 1'b1;
       end
       if (action == ACT_MESSAGE) begin
@@ -357,6 +359,7 @@ module amp_sequencer
       end
       ACT_TIME: begin
         ev_in.kind = EV_TIME;
+        ev_in.seq  = '0;
         ev_in.ts   = ts_t'(point);
       end
       default: begin

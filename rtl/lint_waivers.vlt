@@ -9,3 +9,7 @@ lint_off -rule SYNCASYNCNET -file "*/amp_reset_sync.sv" -match "*second_q*"
 lint_off -rule UNUSEDPARAM -file "*/amp_pkg.sv" -match "*'NumSides'*"
 lint_off -rule UNUSEDPARAM -file "*/amp_pkg.sv" -match "*'ReportBeats'*"
 lint_off -rule UNUSEDPARAM -file "*/amp_pkg.sv" -match "*'MdBeats'*"
+
+// The stream checker of the sequencer's assertions and proofs takes whole records and reads only
+// the fields it checks.
+lint_off -rule UNUSEDSIGNAL -file "*/amp_seq_stream_check.sv"

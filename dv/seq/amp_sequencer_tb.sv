@@ -273,10 +273,16 @@ module amp_sequencer_tb;
         out.seq   = ev.seq;
         out.cycle = cycle;
         out.index = -1;
-        if (ev.seq != seq_expect) begin
-          fail($sformatf("sequence number %0d, expected %0d", ev.seq, seq_expect));
+        if (ev.kind == EV_TIME) begin
+          if (ev.seq != '0) begin
+            fail($sformatf("time event with sequence number %0d", ev.seq));
+          end
+        end else begin
+          if (ev.seq != seq_expect) begin
+            fail($sformatf("sequence number %0d, expected %0d", ev.seq, seq_expect));
+          end
+          seq_expect = ev.seq + 1;
         end
-        seq_expect = ev.seq + 1;
         if (ev.ts < engine_time) begin
           fail($sformatf("engine time falls from %0d to %0d", engine_time, ev.ts));
         end

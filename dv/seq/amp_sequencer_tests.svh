@@ -643,13 +643,20 @@ endtask
 
 // reset in mid-traffic, then a message offered in the first cycle the ports open
 task automatic test_reset();
+  seq_t first_seq;
   random_traffic(30, 10, 8, 0);
   repeat (400) @(posedge clk);
   reset_dut();
   send(5, MSG_NEW, now_ts() + 10, cycle);
   close_lanes(now_ts() + 100);
   wait_drained(4000);
-  if (released.size() == 0 || released[0].seq != seq_t'(1) || events_of(
+  first_seq = '0;
+  foreach (released[k]) begin
+    if (released[k].kind != EV_TIME && first_seq == '0) begin
+      first_seq = released[k].seq;
+    end
+  end
+  if (first_seq != seq_t'(1) || events_of(
           EV_MESSAGE
       ) != 1 || released_count(
           5

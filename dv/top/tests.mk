@@ -4,7 +4,7 @@
 TESTS += top_smoke
 top_smoke_TOP  := amp_top_tb
 top_smoke_F    := dv/top/top_tb.f
-top_smoke_ARGS := +seed=1 +test=smoke +any_event_seq
+top_smoke_ARGS := +seed=1 +test=smoke
 
 TESTS += top_event_numbers
 top_event_numbers_TOP  := amp_top_tb
@@ -14,119 +14,119 @@ top_event_numbers_ARGS := +seed=1 +test=smoke
 TESTS += top_lane_rejects
 top_lane_rejects_TOP  := amp_top_tb
 top_lane_rejects_F    := dv/top/top_tb.f
-top_lane_rejects_ARGS := +seed=1 +test=lane_rejects +any_event_seq
+top_lane_rejects_ARGS := +seed=1 +test=lane_rejects
 
 TESTS += top_engine_rejects
 top_engine_rejects_TOP  := amp_top_tb
 top_engine_rejects_F    := dv/top/top_tb.f
-top_engine_rejects_ARGS := +seed=1 +test=engine_rejects +any_event_seq
+top_engine_rejects_ARGS := +seed=1 +test=engine_rejects
 
 TESTS += top_order_types
 top_order_types_TOP  := amp_top_tb
 top_order_types_F    := dv/top/top_tb.f
-top_order_types_ARGS := +seed=1 +test=order_types +any_event_seq
+top_order_types_ARGS := +seed=1 +test=order_types
 
 TESTS += top_replace
 top_replace_TOP  := amp_top_tb
 top_replace_F    := dv/top/top_tb.f
-top_replace_ARGS := +seed=1 +test=replace +any_event_seq
+top_replace_ARGS := +seed=1 +test=replace
 
 TESTS += top_mrt_dwell
 top_mrt_dwell_TOP  := amp_top_tb
 top_mrt_dwell_F    := dv/top/top_tb.f
-top_mrt_dwell_ARGS := +seed=1 +test=mrt_dwell +any_event_seq
+top_mrt_dwell_ARGS := +seed=1 +test=mrt_dwell
 
 TESTS += top_admin_status
 top_admin_status_TOP  := amp_top_tb
 top_admin_status_F    := dv/top/top_tb.f
-top_admin_status_ARGS := +seed=1 +test=admin_status +any_event_seq
+top_admin_status_ARGS := +seed=1 +test=admin_status
 
 TESTS += top_ties
 top_ties_TOP  := amp_top_tb
 top_ties_F    := dv/top/top_tb.f
-top_ties_ARGS := +seed=1 +test=ties +any_event_seq
+top_ties_ARGS := +seed=1 +test=ties
 
 TESTS += top_directory_full
 top_directory_full_TOP  := amp_top_tb
 top_directory_full_F    := dv/top/top_tb.f
-top_directory_full_ARGS := +seed=1 +test=directory_full +any_event_seq
+top_directory_full_ARGS := +seed=1 +test=directory_full
 
 TESTS += top_store_full
 top_store_full_TOP  := amp_top_tb
 top_store_full_F    := dv/top/top_tb_pnr.f
-top_store_full_ARGS := +seed=1 +test=store_full +any_event_seq
+top_store_full_ARGS := +seed=1 +test=store_full
 
 TESTS += top_dr4
 top_dr4_TOP  := amp_top_tb
 top_dr4_F    := dv/top/top_tb.f
-top_dr4_ARGS := +seed=1 +test=dr4 +any_event_seq
+top_dr4_ARGS := +seed=1 +test=dr4
 
 TESTS += top_dr4_backpressure
 top_dr4_backpressure_TOP  := amp_top_tb
 top_dr4_backpressure_F    := dv/top/top_tb.f
-top_dr4_backpressure_ARGS := +seed=1 +test=dr4_backpressure +any_event_seq
+top_dr4_backpressure_ARGS := +seed=1 +test=dr4_backpressure
 
 TESTS += top_dr13
 top_dr13_TOP  := amp_top_tb
 top_dr13_F    := dv/top/top_tb.f
-top_dr13_ARGS := +seed=1 +test=dr13 +any_event_seq
+top_dr13_ARGS := +seed=1 +test=dr13
 
 TESTS += top_random
 top_random_TOP  := amp_top_tb
 top_random_F    := dv/top/top_tb.f
-top_random_ARGS := +seed=1 +test=random +any_event_seq
+top_random_ARGS := +seed=1 +test=random
 
 TESTS += top_random_seed2
 top_random_seed2_TOP  := amp_top_tb
 top_random_seed2_F    := dv/top/top_tb.f
-top_random_seed2_ARGS := +seed=2 +test=random +any_event_seq
+top_random_seed2_ARGS := +seed=2 +test=random
 
 TESTS += top_random_pnr
 top_random_pnr_TOP  := amp_top_tb
 top_random_pnr_F    := dv/top/top_tb_pnr.f
-top_random_pnr_ARGS := +seed=3 +test=random +any_event_seq
+top_random_pnr_ARGS := +seed=3 +test=random
 
 TESTS += top_reset_mid
 top_reset_mid_TOP  := amp_top_tb
 top_reset_mid_F    := dv/top/top_tb.f
-top_reset_mid_ARGS := +seed=1 +test=reset_mid +any_event_seq
+top_reset_mid_ARGS := +seed=1 +test=reset_mid
 
 TESTS += top_first_access
 top_first_access_TOP  := amp_top_tb
 top_first_access_F    := dv/top/top_tb.f
-top_first_access_ARGS := +seed=1 +test=first_access +any_event_seq
+top_first_access_ARGS := +seed=1 +test=first_access
 
 TESTS += top_perf_throughput
 top_perf_throughput_TOP  := amp_top_tb
 top_perf_throughput_F    := dv/top/top_tb.f
-top_perf_throughput_ARGS := +seed=1 +test=perf_throughput +any_event_seq
+top_perf_throughput_ARGS := +seed=1 +test=perf_throughput
 
 TESTS += top_perf_corrupt
 top_perf_corrupt_TOP  := amp_top_tb
 top_perf_corrupt_F    := dv/top/top_tb.f
-top_perf_corrupt_ARGS := +seed=1 +test=perf_corrupt +any_event_seq
+top_perf_corrupt_ARGS := +seed=1 +test=perf_corrupt
 
 TESTS += top_perf_latency
 top_perf_latency_TOP  := amp_top_tb
 top_perf_latency_F    := dv/top/top_tb.f
-top_perf_latency_ARGS := +seed=1 +test=perf_latency +any_event_seq
+top_perf_latency_ARGS := +seed=1 +test=perf_latency
 
 TESTS += top_perf_release
 top_perf_release_TOP  := amp_top_tb
 top_perf_release_F    := dv/top/top_tb.f
-top_perf_release_ARGS := +seed=1 +test=perf_release +any_event_seq
+top_perf_release_ARGS := +seed=1 +test=perf_release
 
 TESTS += top_dr1
 top_dr1_TOP  := amp_top_tb
 top_dr1_F    := dv/top/top_tb.f
-top_dr1_ARGS := +seed=1 +test=dr1 +any_event_seq
+top_dr1_ARGS := +seed=1 +test=dr1
 
 TESTS += top_random_wide
 top_random_wide_TOP  := amp_top_tb
 top_random_wide_F    := dv/top/top_tb.f
-top_random_wide_ARGS := +seed=4 +test=random +any_event_seq +wide
+top_random_wide_ARGS := +seed=4 +test=random +wide
 
 TESTS += top_random_wide_pnr
 top_random_wide_pnr_TOP  := amp_top_tb
 top_random_wide_pnr_F    := dv/top/top_tb_pnr.f
-top_random_wide_pnr_ARGS := +seed=5 +test=random +any_event_seq +wide
+top_random_wide_pnr_ARGS := +seed=5 +test=random +wide
