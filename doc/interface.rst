@@ -180,9 +180,9 @@ reset.
 Watermarks and release
 ----------------------
 
-Each lane buffers up to 64 messages and has a watermark, the timestamp of its
-last accepted message or heartbeat. A heartbeat only moves the watermark and is
-never released.
+Each lane buffers up to 64 messages, its head included, and has a watermark,
+the timestamp of its last accepted message or heartbeat. A heartbeat only moves
+the watermark. It is never buffered and never released.
 
 The candidate is the buffered head with the smallest (timestamp, rank). It is
 released when both of these hold:
@@ -200,11 +200,17 @@ Rank
 ----
 
 Rank orders messages with equal timestamps. The rank of lane ``l`` is
-``(l - base) mod 8``, lowest first. A tie group is a set of two or more
-released messages with one timestamp. After the last message of a tie group is
-released, ``base`` becomes one more than the lane of the group's first message,
-modulo 8. ``base`` is 0 after reset. Lanes that tie repeatedly therefore take
-turns, and the rank depends only on the released stream.
+``(l - base) mod 8``, lowest first. A tie group is a maximal run of two or more
+consecutive message releases with one timestamp. Admin and lane-down events do
+not interrupt a tie group, and a time event ends it. At the first message
+release after a tie group, ``base`` becomes one more than the lane of the
+group's first message, modulo 8. ``base`` is 0 after reset. Lanes that tie
+repeatedly therefore take turns, and the rank depends only on the released
+stream.
+
+In each decision the sequencer releases at most one item, in this priority:
+a lane-down event (lowest lane first), an admin command, a late reject, a
+message, a time event.
 
 Without lane timeouts and admin commands, the ordered stream is the
 (timestamp, rank) merge of the accepted messages, whatever the cycles on which
@@ -213,23 +219,34 @@ they arrived.
 Lane timeout and late messages
 ------------------------------
 
-A live lane is declared dead when either of these lasts for the lane-timeout
-register's number of cycles:
+After reset every enabled lane is live with watermark 0. A live lane is
+declared dead when either of two counters passes the lane-timeout register
+(in cycles). A timeout of 0 turns both counters off.
 
-* its buffer is empty and it receives nothing, counted only while the block is
-  not holding the lane's ``s_tready`` low;
-* its watermark alone keeps an otherwise releasable candidate of another lane
-  from release, counted only while the lane's ``s_tready`` is high.
+* The silence counter runs while the lane's buffer is empty, nothing arrives
+  and the block is not holding the lane's ``s_tready`` low. Anything else
+  restarts it from zero.
+* The blocking counter counts decisions in which the lane's watermark alone
+  holds back a candidate of another lane that has passed the time test, is not
+  late, and has room to leave. It pauses while the lane's ``s_tready`` is held
+  low or no decision is taken, and clears when the lane stops blocking.
 
-The first rule catches a silent lane. The second catches a lane whose clock
-crawls while it still sends heartbeats. Neither counts while the block is
-holding the lane back, so egress backpressure can never kill a lane.
+The first counter catches a silent lane. The second catches a lane whose clock
+crawls while it still sends heartbeats, whatever the lane sends. Neither counts
+while the block is holding the lane back, so egress backpressure can never
+kill a lane.
 
-A dead lane leaves the watermark test and shows as dead in lane health. Its
-next accepted message is rejected late (reason 10, LATE, a lane reject report)
-if its timestamp is at or below the last released timestamp. Otherwise the lane
-is live again from that message on. A heartbeat above the last released
-timestamp also revives a lane.
+A dead lane leaves the watermark test and shows as dead in lane health. When
+its buffered head becomes the candidate with a timestamp at or below the last
+released timestamp, it is rejected late (reason 10, LATE, a lane reject report
+that takes no sequence number). Otherwise the lane rejoins. A dead lane without
+a head rejoins only on an arrival after its death, whose watermark is above the
+last released timestamp and would not hold back a due candidate. A late
+heartbeat is dropped without a reject report.
+
+A lane that is disabled in the lane-enable register is not live, never times
+out and never rejoins. Messages it had buffered above the last released
+timestamp are still released.
 
 Time, admin and lane-down events
 --------------------------------
@@ -247,8 +264,14 @@ market data, and take no sequence number (their sequence field is zero). They
 only let deferred cancels take effect on time. Because they depend on the time
 bus, event sequence numbers are left a function of the ordered stream alone.
 
+The releasable point is recomputed from a settled snapshot, so a stale value
+can only be too low, and no time event goes out in a decision that revives a
+lane. The next bucket begins at ``(last released timestamp | (2^shift - 1)) + 1``.
+
 Admin commands from the registers and lane-down events (a lane declared dead
-with cancel-on-disconnect set) wait in a queue. Each goes out at the next
+with cancel-on-disconnect set) wait in a queue. A lane's lane-down event always
+goes out before the lane's later messages. If the lane dies again before its
+event leaves, both deaths share that event. Each goes out at the next
 release slot, ahead of any message, stamped with the last released timestamp,
 and takes its own sequence number. Since time events also move the last
 released timestamp, the stamp of an admin event lies between the timestamp of
