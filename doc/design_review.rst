@@ -27,27 +27,27 @@ First review
      - serious
      - A lane's timeout counts only while its buffer is empty and the block is not
        holding its ``tready`` low.
-     - ``seq_dr1_stall``
+     - ``seq_dr1``, ``top_dr1``
    * - DR-2
      - With one hash into 16K four-way sets the overflow CAM overflows at about
        10,000 random orders, and a member can fill it with built collisions.
      - serious
      - Two-left hashing over two banks with fixed CRCs, one overflow entry per lane.
-     - ``dir_fill_random``, ``dir_full_set``
+     - ``dir_capacity``, ``book_capacity``, ``dir_collide``, ``book_dirfull``
    * - DR-3
      - Deleting one way of a shared RAM word clobbered the other ways, and an
        MRT-rejected cancel lost its directory entry.
      - serious
      - One RAM per way; entries written only for resting orders and deleted only
        after every check passes.
-     - ``dir_delete_way``, ``core_mrt_reject_keeps``
+     - ``dir_delete``, ``book_deletes``, ``core_dr3``
    * - DR-4
      - A commit checked while an earlier order was still in the book stages gave an
        outcome that depended on backpressure.
      - serious
      - Admin events wait for empty book stages; each event carries its
        instrument's settings.
-     - ``front_admin_wait``, ``top_dr4``
+     - ``instr_ordering``, ``book_admin``, ``top_dr4``, ``top_dr4_backpressure``
    * - DR-5
      - STP cancels during an uncross leave the book crossed when it enters
        continuous trading.
@@ -62,14 +62,14 @@ First review
      - Raising the dwell advances the instrument's MRT epoch, which makes every
        level read as all ones; the bucket shift changes only by sequenced admin
        command with the book and wheel empty.
-     - ``front_commit_checks``; the mass-cancel half not yet written
+     - ``instr_commit``, ``book_dwell``; the mass-cancel half not yet written (mass cancel not built)
    * - DR-7
      - Back-to-back cancels of adjacent orders of one session read stale session
        links and leave the list pointing at freed handles.
      - serious
      - Every session-list access happens in one session unit that finishes each
        update before the next.
-     - ``store_session_adjacent``, ``core_dr7``
+     - ``store_sessions``, ``core_dr7``, ``book_sessions``
    * - DR-8
      - STP cancel-resting cancels an order younger than its dwell.
      - serious
@@ -81,19 +81,19 @@ First review
      - serious
      - The rank base stays fixed within a tie group and then moves past the first
        lane of the previous group.
-     - ``seq_dr9_ties``
+     - ``seq_ties2``, ``seq_ties8``, ``top_ties``
    * - DR-10
      - A stale candidate in the selection tree overtakes a message that arrived on
        an idle lane during selection.
      - serious
      - Candidate, head flags and watermarks travel down the tree as one snapshot.
-     - ``seq_dr10_overtake``, Murphi pipeline model
+     - ``seq_dr10``, ``seq_rejoin_snapshot``, the Murphi pipeline model, the ``seq_order`` bounded proof
    * - DR-11
      - Heartbeats at line rate take release slots from other lanes.
      - serious
      - Heartbeats only move watermarks; time events are sent only when idle at a
        bucket crossing.
-     - ``seq_dr11_heartbeat_flood``
+     - ``seq_dr11``
    * - DR-12
      - A mass cancel walks a 32K-order session list for one order on another
        instrument.
@@ -106,7 +106,7 @@ First review
        number.
      - minor
      - Lane and late rejects have their own sequence series.
-     - ``pub_merge``, ``top_dr13``
+     - ``pub_backpressure``, ``top_dr13``
    * - DR-14
      - A mass cancel defers an order that already has a deferred cancel.
      - minor
@@ -117,7 +117,7 @@ First review
        and an order was cancelled at 1,025 ns old.
      - minor
      - Bit k is cleared only when ``(k - 1) * bucket + 1 >= dwell``.
-     - ``core_mrt_bitmap``
+     - ``core_mrt``, ``book_dwell``, and the bitmap assertion of the match core
    * - DR-16
      - The RAM budget was understated.
      - minor
@@ -132,12 +132,12 @@ First review
      - A price-moving replace needed five occupancy RAM accesses.
      - minor
      - The just-written occupancy word feeds the best-price search directly.
-     - ``store_ladder_random``, ``top_throughput``
+     - ``ladder_random``, ``top_perf_throughput``
    * - DR-19
      - Latency margin to the 48-cycle target is thin.
      - minor
      - None needed; every stage on the path is counted.
-     - ``top_latency``
+     - ``top_perf_latency``, ``core_latency``
 
 Second review
 =============
@@ -157,33 +157,36 @@ Second review
      - serious
      - A lane is also declared dead when its watermark alone has held back an
        otherwise releasable candidate for the timeout.
-     - ``seq_slow_clock``
+     - ``seq_slow_lane``
    * - SR-2
      - A full reject queue drops a healthy lane's ``tready`` during an egress stall;
        its timeout runs out and its orders are cancelled.
      - serious
      - The timeout does not count while the block holds the lane's ``tready`` low.
-     - ``seq_stall_reject_queue``
+     - ``seq_stall_timeout``
    * - SR-3
      - A smaller bucket size makes an accepted dwell longer than 15 buckets, so a
        deferred cancel fires one wheel turn early.
      - serious
      - A bucket-shift command is refused when any live dwell would exceed 15
        buckets of the new size.
-     - ``front_shift_dwell``
+     - ``instr_commit``
    * - SR-4
      - A time event moves engine time past the last released message, and a later
        message or admin command is then stamped earlier than it.
      - serious
      - Time events update the last released timestamp, which stamps admin events
-       and decides lateness.
-     - ``seq_time_event_late``
+       and decides lateness. They take no sequence number, so the numbering of
+       reports stays a function of the ordered stream.
+     - ``seq_time_events``, ``top_event_numbers``
    * - SR-5
      - A nearly full book that turns over fills both candidate sets about once in a
        thousand adds, and the eight overflow entries cannot hold the excess.
      - serious
-     - Not fixed in this release; listed in the known issues.
-     - not yet written
+     - Not fixed in this release; listed in the known issues. The specified
+       behaviour (DIRECTORY_FULL when both sets and the lane's entry are taken) is
+       tested by ``book_dirfull``.
+     - turnover test not yet written
    * - SR-6
      - A mass cancel of all instruments carried only one instrument's MRT settings.
      - serious
