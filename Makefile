@@ -139,7 +139,7 @@ coverage:
 	@printf '%s\n' $(foreach name,$(TESTS),'$(name) $($(name)_TOP) $($(name)_F) $($(name)_ARGS)') | \
 	  VERILATOR='$(VERILATOR)' VERILATOR_FLAGS='$(VERILATOR_COVERAGE_FLAGS)' \
 	  dv/coverage_run.sh $(COVERAGE_DIR) $(JOBS)
-	@$(call summarize,$(COVERAGE_DIR))
+	@($(call summarize,$(COVERAGE_DIR))); echo $$? > $(COVERAGE_DIR)/tests.status
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat
 	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	@rm -rf $(COVERAGE_DIR)/annotated
@@ -155,6 +155,7 @@ coverage:
 	else \
 	  echo "coverage: below $(COVERAGE_MIN)% (threshold not yet enforced)"; \
 	fi
+	@exit $$(cat $(COVERAGE_DIR)/tests.status)
 
 # SYNTHESIS
 synth: check-flow-home
