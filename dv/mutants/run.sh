@@ -5,7 +5,8 @@
 # row ends as killed, equivalent (a survivor that eqy proves equal to the unchanged RTL), survived,
 # no-build, timeout or stale (its line is gone or no longer holds the old text). The run fails if
 # a row survived without a waiver or did not build or run.
-# --record writes the outcomes into the status column of the table.
+# --record writes the outcomes into the status column of the table. MUTANT_DIR moves the copies
+# out of build/mutants.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -190,11 +191,12 @@ while IFS=$'\t' read -r id outcome detail; do
   esac
 done <"$results"
 
-echo "unit              rows  killed  equivalent  survived  other"
-awk -F'\t' 'NR == FNR { if ($1 ~ /^M[0-9]+$/) unit[$1] = $2; next }
+echo "unit              rows  killed  equivalent  waived  survived  other"
+awk -F'\t' 'NR == FNR { if ($1 ~ /^M[0-9]+$/) { unit[$1] = $2; waiver[$1] = ($11 ~ /^waived:/) }; next }
   { u = unit[$1]; rows[u]++
-    if ($2 == "killed") k[u]++; else if ($2 == "equivalent") e[u]++; else if ($2 == "survived") s[u]++; else o[u]++ }
-  END { for (u in rows) printf "%-17s %4d  %6d  %10d  %8d  %5d\n", u, rows[u], k[u], e[u], s[u], o[u] }' \
+    if ($2 == "killed") k[u]++; else if ($2 == "equivalent") e[u]++
+    else if ($2 == "survived" && waiver[$1]) w[u]++; else if ($2 == "survived") s[u]++; else o[u]++ }
+  END { for (u in rows) printf "%-17s %4d  %6d  %10d  %6d  %8d  %5d\n", u, rows[u], k[u], e[u], w[u], s[u], o[u] }' \
   "$table" "$results" | sort
 echo "mutants: ${#ids[@]} rows in ${elapsed} s"
 
