@@ -578,6 +578,40 @@ task automatic test_rejoin_time();
   wait_drained(4000);
 endtask
 
+// a dead lane that rejoins while a due time point is still in the minimum tree holds that point
+// back, so no time event passes the rejoined watermark
+task automatic test_rejoin_due();
+  configure(64, 60);
+  for (int unsigned l = 1; l < NumLanes; l++) begin
+    send(l, MSG_HEARTBEAT, now_ts() + 1_000_000, cycle);
+    keepalive[l] = 6;
+  end
+  tod_frozen = 1'b1;
+  repeat (200) @(posedge clk);
+  for (int unsigned delay = 1; delay <= 8; delay++) begin
+    ts_t last;
+    if (health[0].live) begin
+      fail("rejoin due: lane 0 must be dead");
+    end
+    last = released[released.size()-1].ts;
+
+    // the time bus jumps four buckets, then lane 0 comes back just above the last time event
+    @(negedge clk);
+    tod <= tod + 4096;
+    repeat (delay) @(posedge clk);
+    send(0, MSG_HEARTBEAT, later(last_sent[0] + 1, last + 1), cycle);
+    send(0, MSG_NEW, last_sent[0] + 1, cycle + 20);
+    repeat (200) @(posedge clk);
+  end
+  for (int unsigned l = 1; l < NumLanes; l++) begin
+    keepalive[l] = 0;
+  end
+  close_lanes(0);
+  wait_drained(4000);
+  $display("rejoin due: %0d released from lane 0, %0d rejected late, %0d time events",
+           released_count(0), rejected.size(), events_of(EV_TIME));
+endtask
+
 // a lane revived by a heartbeat stays in the watermark test in the decision right after its
 // rejoin, even when a timely head arrives meanwhile that its watermark now holds back
 task automatic test_rejoin_snapshot();
@@ -726,6 +760,7 @@ task automatic run_test(string name);
     "rank_next":          test_rank_next();
     "dead_lane":          test_dead_lane();
     "rejoin_time":        test_rejoin_time();
+    "rejoin_due":         test_rejoin_due();
     "down_order":         test_down_order();
     "rejoin_snapshot":    test_rejoin_snapshot();
     "reset":              test_reset();
