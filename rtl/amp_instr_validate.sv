@@ -117,7 +117,6 @@ module amp_instr_validate
   always_comb begin
     case (live_s1.state)
       TS_CONTINUOUS: state_fail_s1 = 1'b0;
-      TS_AUCTION:    state_fail_s1 = is_new_s1 && ev_s1.msg.order_type != ORD_LIMIT;
       default:       state_fail_s1 = 1'b1;
     endcase
   end
