@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/draw.sh UNIT...
+#        dv/mutants/draw.sh --more N UNIT
 # Adds the planned share of each unit to dv/mutants/mutants.tsv. A unit that already has rows is
-# refused, so a later draw only adds rows. Nothing is applied or run here.
+# refused, so a later draw only adds rows. --more adds N rows to a unit that already has rows, as
+# control faults while the unit has fewer than its planned control share and as datapath faults
+# after that, on lines that no row of the table holds. Nothing is applied or run here.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -59,8 +62,18 @@ random_source() {
   openssl enc -aes-256-ctr -pass pass:"$seed $*" -nosalt </dev/zero 2>/dev/null
 }
 
+more=0
+if [ "${1:-}" = --more ]; then
+  more=${2:-}
+  shift 2 || true
+  if ! [[ $more =~ ^[1-9][0-9]*$ ]] || [ $# -ne 1 ]; then
+    echo "usage: $0 --more N UNIT" >&2
+    exit 2
+  fi
+fi
 if [ $# -eq 0 ]; then
   echo "usage: $0 UNIT..." >&2
+  echo "       $0 --more N UNIT" >&2
   exit 2
 fi
 
@@ -83,11 +96,27 @@ for unit in "$@"; do
     echo "draw: unknown unit $unit" >&2
     exit 1
   fi
-  if awk -F'\t' -v unit="$unit" '$2 == unit { found = 1 } END { exit !found }' "$table"; then
+  rows=$(awk -F'\t' -v unit="$unit" '$2 == unit' "$table" | wc -l)
+  if [ "$more" -eq 0 ] && [ "$rows" -gt 0 ]; then
     echo "draw: $unit already has rows" >&2
     exit 1
   fi
+  if [ "$more" -gt 0 ] && [ "$rows" -eq 0 ]; then
+    echo "draw: $unit has no rows to add to" >&2
+    exit 1
+  fi
   IFS='|' read -r patterns control datapath <<<"$entry"
+
+  # A later draw keys its stream by the rows already drawn, so it differs from the first one.
+  stream=$unit
+  if [ "$more" -gt 0 ]; then
+    short=$((control - $(awk -F'\t' -v unit="$unit" '$2 == unit && $7 == "control"' "$table" | wc -l)))
+    [ "$short" -gt 0 ] || short=0
+    [ "$short" -le "$more" ] || short=$more
+    control=$short
+    datapath=$((more - short))
+    stream="$unit more $rows"
+  fi
 
   # LOGIC LINES
   files=()
@@ -103,14 +132,16 @@ for unit in "$@"; do
     echo "draw: $unit has no RTL" >&2
     exit 1
   fi
-  candidates=$(python3 dv/mutants/faults.py lines "${files[@]}")
+  candidates=$(python3 dv/mutants/faults.py lines "${files[@]}" |
+    awk -F'\t' 'NR == FNR { if ($1 ~ /^M[0-9]+$/) taken[$3 "\t" $4] = 1; next }
+      !(($1 "\t" $2) in taken)' "$table" -)
 
   # DRAW
   for class in control datapath; do
     count=$([ "$class" = control ] && echo "$control" || echo "$datapath")
     [ "$count" -gt 0 ] || continue
     drawn=$(awk -F'\t' -v class="$class" '$3 == class' <<<"$candidates" |
-      shuf -n "$count" --random-source=<(random_source "$unit" "$class"))
+      shuf -n "$count" --random-source=<(random_source "$stream" "$class"))
     if [ "$(grep -c . <<<"$drawn")" -ne "$count" ]; then
       echo "draw: $unit has fewer than $count $class lines" >&2
       exit 1
