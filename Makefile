@@ -25,7 +25,7 @@ MODEL_CFLAGS ?= -O2 -mcx16
 TEST_DIR := $(BUILD)/test
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
-COVERAGE_ENFORCE ?= 0
+COVERAGE_ENFORCE ?= 1
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS ?= $(wildcard dv/formal/*.sby)
 MODEL_DIR := $(BUILD)/model
@@ -41,7 +41,7 @@ include $(wildcard dv/*/tests.mk)
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test formal mutants coverage
 
 tools:
 	@$(tools_check_command)
