@@ -1,0 +1,94 @@
+=========
+Test plan
+=========
+
+We check the block at three levels. Unit testbenches drive one unit through
+its ports and compare it with a model written from the specification. The
+book testbench drives the engine (instrument control, match core, directory,
+store and ladder) with sequenced events, and the top-level testbench drives
+the eight lanes, the time bus and the registers of ``amp_top``. Both compare
+every report and market-data message with the untimed reference model in
+``dv/model``. Proofs and mutants complete the picture. Every test runs on a
+fixed seed in the simulator (``make test``) and again in Verilator from a
+random start state (``make coverage``).
+
+Areas
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - area
+     - tests
+     - what they show
+   * - lane checker
+     - ``lane_*`` (18)
+     - every reason code, single-bit flips at all 512 bit positions, truncation
+       at every beat, overlong frames, reserved and field limits, timestamp
+       regression and the future bound at and past its limit, line rate,
+       backpressure isolation, reset in mid-frame, CRC vectors sealed by zlib
+   * - sequencer
+     - ``seq_*`` (26)
+     - the (timestamp, rank) merge on random traffic, tie rotation, DR-1,
+       DR-10, DR-11, both timeouts, rejoin and late rejects, time events,
+       admin and lane-down order, release rate and latency, and one test per
+       counterexample of the Murphi models
+   * - instrument control
+     - ``instr_*`` (6)
+     - every validation reason and boundary, the level index over random bands,
+       commit and bucket-shift statuses, admin events waiting for the book
+   * - directory
+     - ``dir_*`` (6)
+     - random traffic against a map, keys built to collide in both banks, the
+       per-lane overflow entry, 32,768 random keys, deletes by location
+   * - store and ladder
+     - ``store_*``, ``ladder_*`` (11)
+     - free list and session lists against queue models, occupancy and best
+       prices against a model, level search, read-as-zero after reset
+   * - match core and book
+     - ``core_*`` (15), ``book_*`` (23)
+     - every order type, partial and multi-level fills, replace variants, MRT at
+       and one nanosecond before the dwell and across the bucket-stamp wrap,
+       DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, random
+       traffic with backpressure, throughput and fill rate
+   * - publisher and registers
+     - ``pub_*``, ``csr_*`` (8)
+     - byte layouts of both streams, the reject merge between events, numbering,
+       every register's reset value and access, SLVERR cases, doorbells and
+       counters
+   * - top level
+     - ``top_*`` (26)
+     - lanes to reports against the reference model, corrupted ingress,
+       backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
+       initialization, and the four measured targets
+   * - proofs
+     - ``make formal``
+     - sequencer release order and dead-lane exclusion at two lanes
+   * - mutants
+     - ``make mutants``
+     - 30 deliberate one-line faults, each caught by its named test
+
+Planned
+=======
+
+These cases wait for features that are not built yet, or for a fix.
+
+* A mass cancel of all instruments where one instrument has MRT off and
+  another reject mode with a long dwell, expecting the young order on the second
+  to stay (second review, case 6).
+* A mass cancel at a level mixing eligible and ineligible orders, and one after
+  a commit that raised the dwell (DR-6).
+* A deferred cancel whose order fills first, deferred cancels across a wheel
+  turn, and a mass cancel over an order with a pending deferred cancel (DR-14).
+* STP in each mode against an MRT-ineligible resting order, in the fill loop
+  and in the FOK check (DR-8).
+* The uncross of a book that still crosses after STP cancels, and the uncross
+  time of a narrow and a full-width cross (DR-5, DR-17).
+* A session with 32,767 orders on one instrument and one on another sending a
+  mass cancel for the second, against the stated walk bound (DR-12).
+* A book held near 32,768 orders that keeps turning over, counting
+  DIRECTORY_FULL rejects (second review, case 5).
+* Proofs at one instrument, eight levels and sixteen orders that every handle is
+  on exactly one list, that a level's aggregate equals the sum of its orders and
+  that the book never stays crossed.
