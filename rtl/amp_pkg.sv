@@ -129,7 +129,7 @@ package amp_pkg;
   typedef enum logic [1:0] {
     SIDE_BUY  = 2'd0,
     SIDE_SELL = 2'd1,
-    SIDE_BOTH = 2'd2  // mass cancel scope only
+    SIDE_BOTH = 2'd2   // mass cancel scope only
   } side_scope_e;
 
   localparam logic [InstrFieldWidth-1:0] InstrAll = 8'hFF;  // mass cancel scope
@@ -156,7 +156,7 @@ package amp_pkg;
     side_scope_e  side;
     instr_field_t instrument;
     session_t     session;
-    account_t     account;  // from the lane session table
+    account_t     account;     // from the lane session table
     ts_t          ts;
     coid_t        coid;
     price_t       price;
@@ -232,43 +232,43 @@ package amp_pkg;
 
   // software-visible fields, as held in the shadow and live tables
   typedef struct packed {
-    price_t    tick;  // price units per tick, at least 1
-    qty_t      lot;  // quantity units per lot, at least 1
+    price_t    tick;       // price units per tick, at least 1
+    qty_t      lot;        // quantity units per lot, at least 1
     price_t    band_low;
     price_t    band_high;
     qty_t      max_qty;
     price_t    ref_price;
-    dwell_t    dwell;  // ns
+    dwell_t    dwell;      // ns
     mrt_mode_e mrt_mode;
     stp_mode_e stp_mode;
   } instr_cfg_t;
 
   typedef enum logic [7:0] {
-    CMT_OK             = 8'd0,
-    CMT_NOT_HALTED     = 8'd1,
-    CMT_BOOK_NOT_EMPTY = 8'd2,
-    CMT_BAD_TICK       = 8'd3,
-    CMT_BAD_LOT        = 8'd4,
-    CMT_BAD_BAND       = 8'd5,
-    CMT_BAND_TOO_WIDE  = 8'd6,
-    CMT_DWELL_TOO_LONG = 8'd7,
-    CMT_BAD_INSTRUMENT = 8'd8,
+    CMT_OK              = 8'd0,
+    CMT_NOT_HALTED      = 8'd1,
+    CMT_BOOK_NOT_EMPTY  = 8'd2,
+    CMT_BAD_TICK        = 8'd3,
+    CMT_BAD_LOT         = 8'd4,
+    CMT_BAD_BAND        = 8'd5,
+    CMT_BAND_TOO_WIDE   = 8'd6,
+    CMT_DWELL_TOO_LONG  = 8'd7,
+    CMT_BAD_INSTRUMENT  = 8'd8,
     CMT_WHEEL_NOT_EMPTY = 8'd9,
-    CMT_BAD_SHIFT      = 8'd10,
-    CMT_BAD_STATE      = 8'd11
+    CMT_BAD_SHIFT       = 8'd10,
+    CMT_BAD_STATE       = 8'd11
   } commit_status_e;
 
   // settings that travel with an event through the book stages
   typedef struct packed {
-    trading_state_e state;
-    price_t         band_low;
-    price_t         tick;
-    level_t         top_level;  // (band_high - band_low) / tick
-    mrt_mode_e      mrt_mode;
-    dwell_t         dwell;
-    logic [4:0]     mrt_clear_from;  // lowest bitmap bit that realignment may clear
+    trading_state_e        state;
+    price_t                band_low;
+    price_t                tick;
+    level_t                top_level;       // (band_high - band_low) / tick
+    mrt_mode_e             mrt_mode;
+    dwell_t                dwell;
+    logic [4:0]            mrt_clear_from;  // lowest bitmap bit that realignment may clear
     logic [EpochWidth-1:0] mrt_epoch;
-    stp_mode_e      stp_mode;
+    stp_mode_e             stp_mode;
   } event_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -284,15 +284,15 @@ package amp_pkg;
   } admin_op_e;
 
   typedef struct packed {
-    admin_op_e      op;
-    logic [TagWidth-1:0] tag;  // echoed in the admin report
-    instr_field_t   instrument;
-    trading_state_e state;
-    logic           purge;
-    logic [2:0]     lane;
-    session_t       session;
-    logic           cancel;
-    bucket_shift_t  shift;
+    admin_op_e           op;
+    logic [TagWidth-1:0] tag;         // echoed in the admin report
+    instr_field_t        instrument;
+    trading_state_e      state;
+    logic                purge;
+    logic [2:0]          lane;
+    session_t            session;
+    logic                cancel;
+    bucket_shift_t       shift;
   } admin_cmd_t;
 
   typedef enum logic [1:0] {
@@ -306,7 +306,7 @@ package amp_pkg;
   typedef struct packed {
     event_kind_e kind;
     seq_t        seq;
-    ts_t         ts;  // engine time of the event
+    ts_t         ts;     // engine time of the event
     lane_t       lane;
     lane_msg_t   msg;
     admin_cmd_t  admin;
@@ -314,25 +314,25 @@ package amp_pkg;
 
   // validated event, instrument control to the book stages
   typedef struct packed {
-    event_t     ev;
-    event_cfg_t cfg;  // copy of the instrument's live settings
-    instr_t     instrument;
-    level_t     level;  // level of the message price, where it has one
-    reason_e    reject;  // RSN_NONE when validation passed
-    dir_set_t   set0;
-    dir_set_t   set1;
+    event_t         ev;
+    event_cfg_t     cfg;           // copy of the instrument's live settings
+    instr_t         instrument;
+    level_t         level;         // level of the message price, where it has one
+    reason_e        reject;        // RSN_NONE when validation passed
+    dir_set_t       set0;
+    dir_set_t       set1;
     commit_status_e admin_status;  // outcome of a state, commit or bucket-shift command
   } vevent_t;
 
   // reject record of a lane checker or of the sequencer (late)
   typedef struct packed {
-    reason_e     reason;
-    lane_t       lane;
-    logic [7:0]  msg_type;  // raw fields as received, zero where the frame ended early
-    logic [15:0] session;
+    reason_e      reason;
+    lane_t        lane;
+    logic [7:0]   msg_type;    // raw fields as received, zero where the frame ended early
+    logic [15:0]  session;
     instr_field_t instrument;
-    ts_t         ts;
-    coid_t       coid;
+    ts_t          ts;
+    coid_t        coid;
   } lane_reject_t;
 
   // ---------------------------------------------------------------------------
@@ -373,7 +373,7 @@ package amp_pkg;
     logic     hit;
     handle_t  handle;
     dir_loc_t hit_loc;
-    logic     full;  // no way and no CAM place free
+    logic     full;        // no way and no CAM place free
     dir_loc_t insert_loc;
   } dir_resp_t;
 
@@ -384,7 +384,7 @@ package amp_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     instr_t      instrument;
-    logic        side;  // 0 buy, 1 sell
+    logic        side;        // 0 buy, 1 sell
     level_t      level;
     order_type_e order_type;
     lane_t       lane;
@@ -521,22 +521,22 @@ package amp_pkg;
 
   // engine report request, book to publisher
   typedef struct packed {
-    report_type_e rtype;
-    reason_e      reason;
-    logic [1:0]   side;
-    order_type_e  order_type;
-    instr_field_t instrument;
-    lane_t        lane;
-    session_t     session;
-    seq_t         event_seq;
-    ts_t          ts;
-    coid_t        coid;
-    price_t       price;
-    qty_t         qty;
-    qty_t         leaves;
-    qty_t         filled;
+    report_type_e            rtype;
+    reason_e                 reason;
+    logic [1:0]              side;
+    order_type_e             order_type;
+    instr_field_t            instrument;
+    lane_t                   lane;
+    session_t                session;
+    seq_t                    event_seq;
+    ts_t                     ts;
+    coid_t                   coid;
+    price_t                  price;
+    qty_t                    qty;
+    qty_t                    leaves;
+    qty_t                    filled;
     logic [MatchIdWidth-1:0] match_id;
-    logic [31:0]  aux;
+    logic [31:0]             aux;
   } report_t;
 
   // ---------------------------------------------------------------------------
@@ -560,31 +560,31 @@ package amp_pkg;
   localparam int unsigned MdOffCount = 28;  // 4 bytes
 
   typedef struct packed {
-    md_type_e     mtype;
-    logic         side;  // level side, or aggressor side of a trade
-    instr_field_t instrument;
+    md_type_e       mtype;
+    logic           side;        // level side, or aggressor side of a trade
+    instr_field_t   instrument;
     trading_state_e state;
-    seq_t         event_seq;
-    price_t       price;
-    agg_qty_t     qty;
-    logic [31:0]  count;  // orders at the level, or the match ID of a trade
+    seq_t           event_seq;
+    price_t         price;
+    agg_qty_t       qty;
+    logic [31:0]    count;       // orders at the level, or the match ID of a trade
   } md_t;
 
   // book output item: every report and market-data message of one event leaves together
   typedef struct packed {
-    logic     is_md;
-    logic     last;  // last item of the event
-    report_t  report;
-    md_t      md;
+    logic    is_md;
+    logic    last;    // last item of the event
+    report_t report;
+    md_t     md;
   } book_out_t;
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION AND STATUS
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [HoldWindowWidth-1:0] hold_window;  // ns
-    logic [SkewWidth-1:0]       skew_bound;  // ns
-    logic [TimeoutWidth-1:0]    lane_timeout;  // cycles
+    logic [HoldWindowWidth-1:0] hold_window;           // ns
+    logic [SkewWidth-1:0]       skew_bound;            // ns
+    logic [TimeoutWidth-1:0]    lane_timeout;          // cycles
     logic [NumLanes-1:0]        cancel_on_disconnect;
     logic [NumLanes-1:0]        lane_enable;
   } seq_cfg_t;
@@ -600,14 +600,14 @@ package amp_pkg;
   typedef struct packed {
     logic        valid;
     instr_t      instrument;
-    logic [3:0]  field;  // word index of instr_cfg_t fields in register order
+    logic [3:0]  field;       // word index of instr_cfg_t fields in register order
     logic [31:0] data;
   } shadow_write_t;
 
   typedef struct packed {
-    logic    live;
+    logic                                 live;
     logic [$clog2(LaneBufferDepth+1)-1:0] level;
-    ts_t     watermark;
+    ts_t                                  watermark;
   } lane_health_t;
 
   // per-event counter pulses for the register block
@@ -632,7 +632,8 @@ package amp_pkg;
     return crc[DirSetWidth-1:0];
   endfunction
 
-  function automatic dir_key_t dir_key(input logic [2:0] lane, input session_t session, input coid_t coid);
+  function automatic dir_key_t dir_key(input logic [2:0] lane, input session_t session,
+                                       input coid_t coid);
     return {lane, session, coid};
   endfunction
 
