@@ -11,15 +11,66 @@ package amp_core_pkg;
   localparam int unsigned ItemsPerEvent = 3;  // most items a book stage event emits
   localparam int unsigned ItemsPerFill = 4;  // two fills, a trade and a level update
 
-  typedef enum logic [2:0] {
-    OP_NEW         = 3'd0,
-    OP_CANCEL      = 3'd1,
-    OP_REPLACE     = 3'd2,
-    OP_MASS_CANCEL = 3'd3,
-    OP_ADMIN       = 3'd4,
-    OP_LANE_DOWN   = 3'd5,
-    OP_TIME        = 3'd6
+  typedef enum logic [3:0] {
+    OP_NEW         = 4'd0,
+    OP_CANCEL      = 4'd1,
+    OP_REPLACE     = 4'd2,
+    OP_MASS_CANCEL = 4'd3,
+    OP_ADMIN       = 4'd4,
+    OP_LANE_DOWN   = 4'd5,
+    OP_TIME        = 4'd6,
+    OP_HCANCEL     = 4'd7,  // cancel by handle, from the wheel or a walk
+    OP_WALK_END    = 4'd8   // closes a walk, gives its summary
   } core_op_e;
+
+  // ---------------------------------------------------------------------------
+  // WALKS AND WHEEL FIRINGS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    HC_FIRE  = 2'd0,  // due deferred cancel: cancels only the same order, still resting
+    HC_MASS  = 2'd1,  // mass cancel: MRT by the order's own live settings, pending orders skipped
+    HC_FORCE = 2'd2   // disconnect, session down or purge: ignores MRT
+  } hcancel_kind_e;
+
+  // one order of a walk or one wheel firing, as issued into the book stages
+  typedef struct packed {
+    hcancel_kind_e kind;
+    handle_t       handle;
+    instr_t        instrument;      // the order's instrument and side
+    logic          side;
+    seq_t          entry_seq;       // fire: entry of the order the cancel was meant for
+    seq_t          seq;             // fire: the deferred cancel; walk: the walking event
+    ts_t           ts;              // fire: due boundary; walk: the walking event's time
+    logic          session_filter;  // level walk of a mass cancel: pass over other sessions
+    gsession_t     session;
+    reason_e       reason;          // MASS_CANCEL, DISCONNECT, PURGE or DEFERRED
+    event_cfg_t    cfg;             // live settings of the order's instrument
+  } hcancel_t;
+
+  typedef enum logic [1:0] {
+    WALK_MASS    = 2'd0,  // mass cancel of one session
+    WALK_SESSION = 2'd1,  // SESSION_DOWN with the cancel flag
+    WALK_LANE    = 2'd2,  // lane-down event
+    WALK_PURGE   = 2'd3   // STATE to halted with the purge flag
+  } walk_kind_e;
+
+  typedef struct packed {
+    walk_kind_e   kind;
+    lane_t        lane;
+    session_t     session;
+    instr_field_t instrument;  // InstrAll for every instrument
+    side_scope_e  side;
+    seq_t         seq;
+    ts_t          ts;
+  } walk_cmd_t;
+
+  // outcome counts of a walk, reported by MASS_SUMMARY
+  typedef struct packed {
+    count_t cancelled;
+    count_t deferred;
+    count_t kept;     // ineligible and left resting
+    count_t skipped;  // a deferred cancel already waits
+  } walk_counts_t;
 
   typedef enum logic [3:0] {
     ACT_NONE           = 4'd0,

@@ -12,6 +12,7 @@ package amp_pkg;
   localparam int unsigned DirSetsPerBank = 2;
   localparam int unsigned SessionsPerLane = 4;
   localparam int unsigned LaneBufferDepth = 4;
+  localparam int unsigned WheelEntries = 16;
 `elsif AMP_CFG_PNR
   localparam int unsigned NumLanes = 8;
   localparam int unsigned NumInstruments = 4;
@@ -20,6 +21,7 @@ package amp_pkg;
   localparam int unsigned DirSetsPerBank = 512;
   localparam int unsigned SessionsPerLane = 1024;
   localparam int unsigned LaneBufferDepth = 64;
+  localparam int unsigned WheelEntries = 4096;
 `else
   localparam int unsigned NumLanes = 8;
   localparam int unsigned NumInstruments = 64;
@@ -28,11 +30,13 @@ package amp_pkg;
   localparam int unsigned DirSetsPerBank = 8192;
   localparam int unsigned SessionsPerLane = 1024;
   localparam int unsigned LaneBufferDepth = 64;
+  localparam int unsigned WheelEntries = 4096;
 `endif
 
   localparam int unsigned DirBanks = 2;
   localparam int unsigned DirWays = 4;
   localparam int unsigned MrtBuckets = 16;
+  localparam int unsigned WheelSlots = 16;
   localparam int unsigned NumSides = 2;
 
   // ---------------------------------------------------------------------------
@@ -55,6 +59,9 @@ package amp_pkg;
   localparam int unsigned LevelWidth = $clog2(NumLevels);
   localparam int unsigned HandleWidth = $clog2(NumOrders);
   localparam int unsigned CountWidth = HandleWidth + 1;
+  localparam int unsigned WheelIndexWidth = $clog2(WheelEntries);
+  localparam int unsigned WheelCountWidth = WheelIndexWidth + 1;
+  localparam int unsigned WheelSlotWidth = $clog2(WheelSlots);
   localparam int unsigned DirSetWidth = (DirSetsPerBank > 1) ? $clog2(DirSetsPerBank) : 1;
   localparam int unsigned DirWayWidth = $clog2(DirWays);
   localparam int unsigned DirKeyWidth = 3 + SessionWidth + CoidWidth;  // 77 bits: lane, session, client order ID
@@ -105,6 +112,8 @@ package amp_pkg;
   typedef logic [BucketStampWidth-1:0] bucket_stamp_t;
   typedef logic [DirSetWidth-1:0] dir_set_t;
   typedef logic [DirKeyWidth-1:0] dir_key_t;  // {lane (3 bits), session (10), client order ID (64)}
+  typedef logic [TsWidth-1:0] bucket_t;  // engine time shifted right by the bucket shift
+  typedef logic [WheelCountWidth-1:0] wheel_count_t;
 
   // ---------------------------------------------------------------------------
   // INGRESS MESSAGE
@@ -436,6 +445,18 @@ package amp_pkg;
     instr_t      instrument;
     logic        side;
   } session_req_t;
+
+  // ---------------------------------------------------------------------------
+  // TIMER WHEEL
+  // ---------------------------------------------------------------------------
+  // deferred cancel waiting for its due bucket
+  typedef struct packed {
+    handle_t handle;
+    instr_t  instrument;
+    logic    side;
+    seq_t    entry_seq;   // entry of the order it cancels, to spot a reused handle
+    seq_t    cancel_seq;  // sequence number of the deferred cancel message
+  } wheel_entry_t;
 
   // ---------------------------------------------------------------------------
   // PRICE LADDER
