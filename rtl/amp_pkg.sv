@@ -637,7 +637,17 @@ package amp_pkg;
     logic    fill;
     logic    reject;
     reason_e reason;
+    logic    mass_cancel;  // a mass cancel finished its walk
+    logic    deferred;     // a cancel went into the wheel
+    logic    fired;        // a deferred cancel took effect
+    logic    fire_late;    // a deferred cancel found its order gone
+    logic    stp_cancel;   // self-trade prevention cancelled an order
   } book_count_t;
+
+  typedef struct packed {
+    wheel_count_t count;
+    wheel_count_t high_water;
+  } wheel_status_t;
 
   // ---------------------------------------------------------------------------
   // FUNCTIONS
