@@ -451,11 +451,14 @@ package amp_pkg;
   // ---------------------------------------------------------------------------
   // deferred cancel waiting for its due bucket
   typedef struct packed {
-    handle_t handle;
-    instr_t  instrument;
-    logic    side;
-    seq_t    entry_seq;   // entry of the order it cancels, to spot a reused handle
-    seq_t    cancel_seq;  // sequence number of the deferred cancel message
+    handle_t  handle;
+    instr_t   instrument;
+    logic     side;
+    seq_t     entry_seq;   // entry of the order it cancels, to spot a reused handle
+    seq_t     cancel_seq;  // sequence number of the deferred cancel message
+    lane_t    lane;        // key of the cancel, for a late report after the handle is reused
+    session_t session;
+    coid_t    coid;
   } wheel_entry_t;
 
   // ---------------------------------------------------------------------------
