@@ -433,41 +433,97 @@ rejected with MRT. In defer mode an ineligible cancel is deferred and an
 ineligible replace is rejected with MRT. MRT never blocks a fill, and
 cancel-on-disconnect and halt purges ignore it.
 
-A deferred cancel is due at the first bucket boundary at or after entry
-timestamp plus dwell. It takes effect when engine time first reaches a
-bucket at or beyond its due bucket, before the event that moved engine time
-there, in the order the cancels were deferred. It cancels the order only if the
-order is still resting, and otherwise reports the cancel as too late. A full
-wheel rejects the cancel with WHEEL_FULL. A cancel or replace of an order with
-a pending deferred cancel is rejected with CANCEL_PENDING.
-
 Commit refuses a dwell longer than 15 buckets. The bucket shift changes only by
 admin command, refused while any order rests or any deferred cancel waits, and
 refused when some instrument's live dwell would be longer than 15 buckets of
 the new size.
 
+Deferred cancels
+----------------
+
+A bucket is a timestamp shifted right by the bucket shift. A deferred cancel
+is due in bucket ``((entry_ts + dwell) + 2^shift - 1) >> shift``, the first
+bucket boundary at or after the moment the order becomes eligible. The
+deferral gives one DEFERRED report and marks the order, so that a later
+cancel or replace of it is rejected with CANCEL_PENDING. The timer wheel holds
+4,096 deferred cancels. A cancel that would need a 4,097th place is rejected
+with WHEEL_FULL and the order stays.
+
+Before the engine executes any event whose bucket is later than the bucket of
+the event before it (a message, rejected or not, an admin or lane-down event,
+or a time event), every deferred cancel due in a bucket up to the new one takes
+effect. They are taken oldest due bucket first, and within one due bucket in
+the order the cancels were deferred. Each takes one issue slot of the book
+stages (4 cycles). A deferred cancel cancels its order only when the order
+still rests and is the one the cancel named (it was not filled, cancelled or
+purged, and its handle was not reused by a later order). It then gives a
+CANCELLED report with reason DEFERRED and a level message. Otherwise it gives
+one DEFER_LATE report. Both carry the sequence number of the deferred cancel
+message and, as timestamp, the start of the due bucket (``due << shift``), so
+they depend on the ordered stream alone. A time event carries no other effect.
+
 Self-trade prevention
 ---------------------
 
-Before each fill the accounts of the aggressor and the resting order are
-compared. When they are equal, the instrument's STP mode cancels the resting
-order and goes on, cancels the aggressor's remainder and stops, or does both.
+Before each fill the account of the aggressor is compared with the account
+stored with the resting order. The aggressor's account is the one its message
+carries from the lane session table, and for a replace that re-enters and
+crosses it is the account stored with the order. When the two are equal, the
+instrument's STP mode decides.
+
+============== ===========================================================================
+mode           action on an equal account
+============== ===========================================================================
+off            the orders fill as usual
+cancel resting the resting order is cancelled and matching goes on
+cancel aggr.   the aggressor's remainder is cancelled and matching stops
+cancel both    the resting order is cancelled, then the aggressor's remainder, and matching
+               stops
+============== ===========================================================================
+
 A resting order that is not yet eligible under MRT is never cancelled by STP,
-so in that case the aggressor's remainder is cancelled instead. The FOK check
-applies the same rule.
+so in modes cancel resting and cancel both such a match cancels the
+aggressor's remainder instead, and the resting order stays. STP applies to
+every crossing order, including a replace that re-enters and crosses. A FOK
+order first checks its fill with the same rule: a resting order that STP would
+cancel adds no volume, and a match that would cancel the aggressor ends the
+check there. A FOK that cannot fill completely in that check is killed and
+changes nothing. An STP cancel of a resting order costs at most as much as a
+fill.
 
 Mass cancel, disconnect and purge
 ---------------------------------
 
 A mass cancel covers the sending session's resting orders on one instrument or
-all, on one side or both. Eligible orders are cancelled, ineligible ones stay
-(reject mode) or are deferred (defer mode), orders that already have a deferred
-cancel are skipped, and one summary report gives the counts. Each order is
-judged by its own instrument's live settings.
+all, on one side or both. Eligible orders are cancelled, and ineligible ones
+stay (reject mode) or are deferred (defer mode), as a cancel of each would be.
+An ineligible order in defer mode that finds the wheel full stays. Orders that
+already have a deferred cancel are skipped. Each order is judged by its own
+instrument's live settings.
 
-SESSION_DOWN with the cancel flag, and a lane-down event, cancel every resting
-order of the session or lane. A change to halted with the purge flag cancels
-every resting order of the instrument. These cancels ignore MRT.
+SESSION_DOWN with the cancel flag cancels every resting order of the session.
+A lane-down event cancels every resting order of every session of the lane. A
+change to halted with the purge flag cancels every resting order of the
+instrument. These cancels ignore MRT. An order with a deferred cancel is
+cancelled too, and the deferred cancel later gives DEFER_LATE.
+
+Each of these operations walks a list of orders and holds the engine until it
+ends. The walk order decides the order of the reports.
+
+================ ==========================================================================
+operation        orders, in walk order
+================ ==========================================================================
+SESSION_DOWN     the session's orders in the order they entered the book
+lane-down        every session of the lane that holds orders, in ascending session
+                 number, each as for SESSION_DOWN
+purge            the buy side from the best bid level down, then the sell side from the
+                 best ask level up, each level from its oldest order to its newest
+mass cancel      for instrument 255, the session's orders as for SESSION_DOWN. For one
+                 instrument, the instrument's levels as for a purge (only the named side,
+                 or both) when the instrument holds fewer resting orders on the named side
+                 or sides than the session holds in all, and otherwise the session's
+                 orders; orders outside the scope are passed over
+================ ==========================================================================
 
 Call auction
 ------------
@@ -560,7 +616,8 @@ type name           meaning
 6    REJECT         an event was rejected by the engine
 7    DEFERRED       a cancel was deferred by MRT
 8    DEFER_LATE     a deferred cancel found its order gone
-9    MASS_SUMMARY   aux holds the cancelled count, leaves the kept count, filled the skipped
+9    MASS_SUMMARY   aux holds the cancelled count, quantity the deferred count, leaves the
+                    kept count, filled the skipped count
 10   ADMIN          aux is {status[7:0], 4'b0, command[3:0], tag[15:0]}
 11   LANE_REJECT    a lane checker or the sequencer rejected a message
 ==== ============== ========================================================================
@@ -582,19 +639,37 @@ code cancel reason
 Reports of one event are contiguous and in this order:
 
 * a rejected event gives one REJECT that echoes the message's fields;
-* a new order gives ACK_NEW, then for each fill a FILL of the aggressor and a
-  FILL of the resting order, then a CANCELLED for a remainder that does not
-  rest (IOC, market, or a FOK kill, which has no fill);
-* a cancel gives ACK_CANCEL;
+* a new order gives ACK_NEW, then for each resting order it meets either a
+  FILL of the aggressor and a FILL of the resting order, or a CANCELLED of the
+  resting order with reason STP, then a CANCELLED for a remainder that does
+  not rest (IOC, market, a FOK kill, which has no fill, or reason STP when
+  self-trade prevention stopped it);
+* a cancel gives ACK_CANCEL, or DEFERRED when MRT defers it;
 * a replace gives ACK_REPLACE and then fills as a new order does, or one
   CANCELLED with REPLACE_FILLED;
-* an admin command gives one ADMIN.
+* an admin command gives one ADMIN;
+* a mass cancel or a lane-down event gives, for each order of its walk that it
+  cancels or defers, a CANCELLED (reason MASS_CANCEL or DISCONNECT) or a
+  DEFERRED (reason MASS_CANCEL), and then one MASS_SUMMARY (reason MASS_CANCEL
+  or DISCONNECT);
+* SESSION_DOWN with the cancel flag, and STATE with the purge flag, give their
+  ADMIN report and then a CANCELLED (reason DISCONNECT or PURGE) for each
+  order they cancel;
+* a deferred cancel that takes effect gives, ahead of the event that made it
+  due, one CANCELLED with reason DEFERRED or one DEFER_LATE.
 
 Fields that a report type does not use are zero. A REJECT echoes the
 message's side, order type, instrument, lane, session, client order ID, price
 and quantity. ACK_NEW, and the CANCELLED of a market order, carry the price of
 the message. ACK_CANCEL and a REPLACE_FILLED cancel carry the order's price and
-its open quantity as the quantity. A LANE_REJECT carries the received type,
+its open quantity as the quantity. DEFERRED carries the same fields as
+ACK_CANCEL, with reason 0 for a cancel message and MASS_CANCEL for a mass
+cancel. A CANCELLED of a resting order (STP, a walk or a deferred cancel)
+carries that order's side, order type, instrument, lane, session, client order
+ID, price and filled quantity, its open quantity as the quantity, and leaves
+0. DEFER_LATE carries the cancel's lane, session and client order ID, and the
+instrument and side of the order it named. A MASS_SUMMARY of a lane-down event
+carries only the lane besides its counts. A LANE_REJECT carries the received type,
 reason, lane, session, instrument, timestamp and client order ID, and zero
 elsewhere. The state byte of market data is zero except in state messages.
 
@@ -625,7 +700,8 @@ For each level the fill loop takes from, in order, an event produces a trade
 message per fill and then one level message when the loop leaves that level or
 ends. It then produces one level message for the level where its order rests or
 from which a cancel or replace removed an order (old level first, for a replace
-that moves). Every accepted STATE command produces one state message, also when
+that moves). A walk, and a deferred cancel that takes effect, give one level
+message after each order they cancel. Every accepted STATE command produces one state message, also when
 the instrument was already in that state.
 
 Sequence numbers and merge
@@ -654,6 +730,13 @@ cancel and fill of one order                     sequence order decides; a cance
                                                  fill is rejected with UNKNOWN_ID
 deferred cancel and a purge or disconnect        whichever is earlier in sequence; a deferred
                                                  cancel that finds its order gone gives DEFER_LATE
+deferred cancel and a fill of its order          the fill goes ahead while the cancel waits; a
+                                                 cancel due after the last fill gives DEFER_LATE
+deferred cancel and a reused handle              the cancel gives DEFER_LATE and the new order
+                                                 stays
+several buckets made due by one event            oldest due bucket first, each in deferral order,
+                                                 all before that event
+mass cancel and an order with a deferred cancel  the order is skipped and counted
 session table write and a message of that entry  the message sees the value before the write
 shadow write and a commit                        the commit copies the shadow as it stands when the
                                                  commit takes effect in the engine
