@@ -91,8 +91,10 @@ Issue
    A scoreboard holds an event while an earlier event still in the book
    stages has the same instrument or the same directory set in either bank.
    Barrier events wait for empty book stages and hold everything behind them
-   until they finish. These are crossing orders, admin events and time
-   events.
+   until they finish. These are crossing orders, mass cancels, admin events,
+   lane-down events and time events. The issue stage also feeds cancels by
+   handle into the stages, from the timer wheel or from a walk, at the normal
+   rate of one per 4-cycle slot.
 
 Book stages
    Directory lookup, order record read, checks, level read and write, link
@@ -135,3 +137,57 @@ cleared only when ``(k - 1) * bucket + 1 >= dwell``, because the youngest
 order of a bucket entered at its last nanosecond. A commit that raises the
 dwell or turns MRT on advances the instrument's MRT epoch, and a level record
 with an old epoch reads as all ones.
+
+The timer wheel has 16 slots, each a FIFO list in a pool of 4,096 entries
+held in RAM with its own free list. Slot heads, tails and counts are flops.
+An entry holds the handle, the order's entry sequence number (so a reused
+handle is spotted), the cancel's sequence number and its key, and the
+order's instrument and side. A deferred cancel is due at most 16 buckets
+after the current one, so the slot index is the low four bits of the due
+bucket. A cancel due exactly 16 buckets ahead lands in the slot of the
+current bucket, which has already drained.
+
+Before an event whose bucket is later than the wheel's current bucket, the
+issue stage advances the wheel, which drains the due slots oldest first. Each
+entry goes down the book stages as a cancel by handle. It cancels the order
+only when the entry sequence number matches, the order's pending flag is set
+and its filled quantity is below its quantity. Every path that removes an
+order with a pending flag (a fill, an STP cancel, a disconnect or a purge)
+leaves its quantity word showing it gone.
+
+Walks
+=====
+
+Mass cancels, lane-down events, SESSION_DOWN with the cancel flag and
+STATE with the purge flag each start a walk once their own event has passed
+the book stages. The event holds the engine as a barrier until the walk
+ends. The walker reads the lists ahead of the stages and issues one cancel by
+handle per order. Unlinking an order writes its neighbours' links and never
+its own, so the walker can read an order's next link before that order's
+cancel is issued.
+
+* A session walk follows the session list from the session table's head along
+  the session-next RAM, whose word also holds the order's instrument and side.
+  An order outside a mass cancel's scope costs one link read and is not
+  issued.
+* A lane walk finds the sessions of a lane that hold orders through the
+  per-lane session bitmap, with a summary of its non-zero words in flops.
+* A level walk takes the best level of a side and then the next occupied
+  level through the ladder's level search, and each level's queue along the
+  level-next RAM.
+
+A mass cancel of one instrument walks that instrument's levels when the
+instrument holds fewer orders on the named sides than the session holds, and
+the session list otherwise. The match core keeps the resting-order count of
+every instrument side for this choice. The stages judge each order: a
+mass-cancel order by its instrument's live settings, which the walker reads
+from instrument control and passes along, and a forced one without MRT. A
+closing pseudo-event gives the walk's summary.
+
+Self-trade prevention
+=====================
+
+The fill loop compares the aggressor's account with the resting order's
+stored account before each fill. A resting order that STP cancels is taken
+off its level exactly as a completely filled one, in the same number of
+cycles. The FOK dry pass applies the same decision and writes nothing.
