@@ -513,7 +513,8 @@ ends. The walk order decides the order of the reports.
 ================ ==========================================================================
 operation        orders, in walk order
 ================ ==========================================================================
-SESSION_DOWN     the session's orders in the order they entered the book
+SESSION_DOWN     the session's orders in the order of the new-order messages that
+                 entered them (a replace keeps an order's place in this order)
 lane-down        every session of the lane that holds orders, in ascending session
                  number, each as for SESSION_DOWN
 purge            the buy side from the best bid level down, then the sell side from the
