@@ -668,7 +668,9 @@ ACK_CANCEL, with reason 0 for a cancel message and MASS_CANCEL for a mass
 cancel. A CANCELLED of a resting order (STP, a walk or a deferred cancel)
 carries that order's side, order type, instrument, lane, session, client order
 ID, price and filled quantity, its open quantity as the quantity, and leaves
-0. DEFER_LATE carries the cancel's lane, session and client order ID, and the
+0. A CANCELLED of an aggressor that STP stopped, a new order or a replace,
+carries the message's price, its open quantity as the quantity and its filled
+quantity. DEFER_LATE carries the cancel's lane, session and client order ID, and the
 instrument and side of the order it named. A MASS_SUMMARY of a lane-down event
 carries only the lane besides its counts. A LANE_REJECT carries the received type,
 reason, lane, session, instrument, timestamp and client order ID, and zero
