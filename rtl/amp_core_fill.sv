@@ -61,7 +61,8 @@ module amp_core_fill
 
     output logic      item_valid,
     output book_out_t item,
-    output logic      count_fill
+    output logic      count_fill,
+    output logic      count_stp_cancel
 );
 
   localparam int unsigned QueueDepth = 2;
@@ -318,7 +319,11 @@ module amp_core_fill
   // WALKER
   // ---------------------------------------------------------------------------
   logic loaded_q;  // current order held
-  logic step_q;  // a fill is under way in phases 1 to 3
+  logic step_q;  // a fill, a cancel or a stop is under way in phases 1 to 3
+  logic fill_step_q;
+  logic cancel_step_q;  // self-trade prevention cancels the resting order
+  logic stop_q;  // self-trade prevention cancels the aggressor after this step
+  logic touched_q;  // the current level was taken from or cancelled on
   level_t level_q;
   price_t price_q;
   handle_t tail_q;
@@ -343,6 +348,8 @@ module amp_core_fill
 
   qty_t resting_leaves;
   qty_t fill_qty;
+  logic stp_cancel_resting;
+  logic stp_cancel_aggressor;
   logic room_ok;
   logic step_start;
   logic level_empty;
@@ -362,11 +369,23 @@ module amp_core_fill
   assign decide = phase == 2'd3 && (state_q == WALK_RUN || (state_q == WALK_PRIMED && go));
   assign prefetch = count_left_q > count_t'(1);
 
+  amp_core_stp u_stp (
+      .stp_mode         (start_q.stp_mode),
+      .mrt_mode         (start_q.mrt_mode),
+      .aggressor_account(start_q.account),
+      .entry_limit      (start_q.entry_limit),
+      .limit_underflow  (start_q.limit_underflow),
+      .resting_account  (current_rec_q.account),
+      .resting_entry_ts (current_rec_q.entry_ts),
+      .cancel_resting   (stp_cancel_resting),
+      .cancel_aggressor (stp_cancel_aggressor)
+  );
+
   always_comb begin
     load_level = 1'b0;
     finish_now = 1'b0;
     if (decide) begin
-      if (step_q && leaves_q == '0) begin
+      if (step_q && (leaves_q == '0 || stop_q)) begin
         finish_now = 1'b1;
       end else if (!loaded_q || go || (step_q && level_empty)) begin
         if (queue_count_q != '0) begin
@@ -387,6 +406,8 @@ module amp_core_fill
       state_q    <= WALK_IDLE;
       loaded_q   <= 1'b0;
       step_q     <= 1'b0;
+      stop_q     <= 1'b0;
+      touched_q  <= 1'b0;
       level_md_q <= 1'b0;
       survivor_q <= 1'b0;
       go_count_q <= '0;
@@ -407,6 +428,7 @@ module amp_core_fill
             dry_q      <= start.dry;
             level_md_q <= 1'b0;
             survivor_q <= 1'b0;
+            stop_q     <= 1'b0;
           end else if (go_count_q == 3'(GoDelay)) begin
             state_q <= WALK_IDLE;
           end
@@ -415,7 +437,8 @@ module amp_core_fill
           if (step_start) begin
             step_q     <= 1'b1;
             level_md_q <= 1'b0;
-            if (!dry_q) begin
+            stop_q     <= stp_cancel_aggressor;
+            if (!dry_q && !stp_cancel_resting && !stp_cancel_aggressor) begin
               match_id_q <= match_id_q + 1'b1;
             end
           end else if (phase == 2'd3) begin
@@ -427,7 +450,7 @@ module amp_core_fill
           end
           if (finish_now) begin
             state_q    <= WALK_FINISH;
-            survivor_q <= step_q && !level_empty;
+            survivor_q <= touched_q && !(step_q && level_empty);
           end
         end
         WALK_FINISH: begin
@@ -441,6 +464,7 @@ module amp_core_fill
             dry_q      <= 1'b0;
             level_md_q <= 1'b0;
             survivor_q <= 1'b0;
+            stop_q     <= 1'b0;
           end
         end
         default: state_q <= WALK_IDLE;
@@ -451,6 +475,13 @@ module amp_core_fill
       end
       if (load_level) begin
         loaded_q <= 1'b1;
+      end
+
+      // a stop alone leaves its level as it was
+      if (flush || go || reprime_now || load_level || (decide && step_q && level_empty)) begin
+        touched_q <= 1'b0;
+      end else if (step_start && (stp_cancel_resting || !stp_cancel_aggressor)) begin
+        touched_q <= 1'b1;
       end
     end
   end
@@ -465,18 +496,29 @@ module amp_core_fill
     end else if (reprime_now) begin
       leaves_q <= start_q.leaves;
       filled_q <= start_q.filled;
-    end else if (step_q && phase == 2'd1) begin
+    end else if (step_q && phase == 2'd1 && fill_step_q) begin
       leaves_q <= leaves_q - fill_qty_q;
       filled_q <= filled_q + fill_qty_q;
     end
   end
 
-  // fill of phase 0
+  // step of phase 0: a fill, a cancel of the resting order, or a stop that
+  // leaves the resting order untouched
   always_ff @(posedge clk) begin
     if (step_start) begin
-      fill_qty_q   <= fill_qty;
-      rest_full_q  <= resting_leaves <= leaves_q;
-      fill_match_q <= match_id_q + 1'b1;
+      fill_step_q   <= !stp_cancel_resting && !stp_cancel_aggressor;
+      cancel_step_q <= stp_cancel_resting;
+      fill_match_q  <= match_id_q + 1'b1;
+      if (stp_cancel_resting) begin
+        fill_qty_q  <= resting_leaves;
+        rest_full_q <= 1'b1;
+      end else if (stp_cancel_aggressor) begin
+        fill_qty_q  <= '0;
+        rest_full_q <= 1'b0;
+      end else begin
+        fill_qty_q  <= fill_qty;
+        rest_full_q <= resting_leaves <= leaves_q;
+      end
     end
   end
 
@@ -524,8 +566,10 @@ module amp_core_fill
   // The loop ended inside a level. The current order is its head now, so its
   // previous link is cleared even when it was the head already.
   logic finish_write;
+  logic removal;
 
   assign finish_write = finish_go && survivor_q && !dry_q;
+  assign removal      = step_q && phase == 2'd2 && rest_full_q && !dry_q;
 
   always_comb begin
     level_rd_en   = prime || fetch_issue;
@@ -549,9 +593,15 @@ module amp_core_fill
     ptr_wdata     = '{head: current_q, tail: tail_q, count: count_left_q};
     agg_wdata     = agg_left_q;
 
-    qty_wr_en     = finish_write && !rest_full_q;
+    // A removed order's quantity word must show it gone to a deferred cancel
+    // that fires later, so it is written filled or with the pending flag clear.
+    qty_wr_en     = removal || (finish_write && !rest_full_q && fill_step_q);
     qty_wr_addr   = current_q;
     qty_wdata     = current_qty_q;
+    if (removal) begin
+      qty_wdata.filled         = fill_step_q ? current_qty_q.qty : current_qty_q.filled;
+      qty_wdata.cancel_pending = 1'b0;
+    end
 
     lprev_wr_en   = finish_write;
     lprev_wr_addr = current_q;
@@ -559,12 +609,8 @@ module amp_core_fill
   end
 
   // ---------------------------------------------------------------------------
-  // REMOVAL OF FILLED RESTING ORDERS
+  // REMOVAL OF FILLED AND CANCELLED RESTING ORDERS
   // ---------------------------------------------------------------------------
-  logic removal;
-
-  assign removal = step_q && phase == 2'd2 && rest_full_q && !dry_q;
-
   always_comb begin
     dir_req_valid = removal;
     dir_req = '0;
@@ -594,9 +640,10 @@ module amp_core_fill
   // ---------------------------------------------------------------------------
   // ITEMS
   // ---------------------------------------------------------------------------
-  // Phase 0 carries the update of a level emptied by the previous fill,
-  // phases 1 to 3 the two fills and the trade. The finish carries the last
-  // level update, which ends the event unless the stages add more.
+  // Phase 0 carries the update of a level emptied by the previous step,
+  // phases 1 to 3 the two fills and the trade, or phase 2 alone the cancel of
+  // the resting order. The finish carries the last level update, which ends
+  // the event unless the stages add more.
   report_t fill_report;
   logic    final_last;
 
@@ -628,6 +675,14 @@ module amp_core_fill
       fill_report.leaves     = current_leaves_q - fill_qty_q;
       fill_report.filled     = current_qty_q.filled + fill_qty_q;
     end
+    if (cancel_step_q) begin
+      fill_report.rtype    = RPT_CANCELLED;
+      fill_report.reason   = RSN_STP;
+      fill_report.qty      = current_leaves_q;
+      fill_report.leaves   = '0;
+      fill_report.filled   = current_qty_q.filled;
+      fill_report.match_id = '0;
+    end
   end
 
   always_comb begin
@@ -638,7 +693,7 @@ module amp_core_fill
       item = md_item(
           level_md(!start_q.side, start_q.instrument, start_q.seq, level_md_price_q, '0, '0), 1'b0);
     end else if (!dry_q && step_q && phase != 2'd0) begin
-      item_valid = 1'b1;
+      item_valid = fill_step_q || (cancel_step_q && phase == 2'd2);
       if (phase == 2'd3) begin
         item = md_item(
           trade_md(
@@ -669,7 +724,9 @@ module amp_core_fill
     end
   end
 
-  assign count_fill = !dry_q && state_q == WALK_RUN && step_q && phase == 2'd3;
+  assign count_fill = !dry_q && state_q == WALK_RUN && step_q && phase == 2'd3 && fill_step_q;
+  assign count_stp_cancel = !dry_q && ((state_q == WALK_RUN && step_q && phase == 2'd2 &&
+                                        cancel_step_q) || (finish_go && stop_q));
 
   logic unused_fields;
 
@@ -682,10 +739,11 @@ module amp_core_fill
 
   // a killed FOK order reports its quantity as it came
   always_comb begin
-    result        = '0;
-    result.killed = dry_q;
-    result.leaves = dry_q ? start_q.leaves : leaves_q;
-    result.filled = dry_q ? start_q.filled : filled_q;
+    result         = '0;
+    result.killed  = dry_q;
+    result.stopped = !dry_q && stop_q;
+    result.leaves  = dry_q ? start_q.leaves : leaves_q;
+    result.filled  = dry_q ? start_q.filled : filled_q;
   end
 
 endmodule

@@ -158,9 +158,9 @@ package amp_core_pkg;
 
   // crossing order handed to the fill loop
   typedef struct packed {
-    logic        dry;          // FOK pass that writes nothing
-    logic        ends_event;   // no item follows the fill loop's own
-    logic        side;         // aggressor side
+    logic        dry;              // FOK pass that writes nothing
+    logic        ends_event;       // no item follows the fill loop's own
+    logic        side;             // aggressor side
     instr_t      instrument;
     level_t      start_level;
     level_t      limit_level;
@@ -174,10 +174,16 @@ package amp_core_pkg;
     ts_t         ts;
     price_t      band_low;
     price_t      tick;
+    account_t    account;          // message account, or the stored one for a replace
+    stp_mode_e   stp_mode;
+    mrt_mode_e   mrt_mode;
+    ts_t         entry_limit;      // latest eligible entry time
+    logic        limit_underflow;
   } fill_start_t;
 
   typedef struct packed {
-    logic killed;  // FOK pass found too little
+    logic killed;   // FOK pass found too little
+    logic stopped;  // self-trade prevention cancelled the remainder
     qty_t leaves;
     qty_t filled;
   } fill_result_t;
@@ -359,9 +365,11 @@ package amp_core_pkg;
         report = message_report(e.vev, RPT_CANCELLED, u.cancel_reason);
         if (e.op == OP_REPLACE) begin
           report.order_type = e.rec.order_type;
-          report.price      = e.old_price;
-          report.qty        = e.old_leaves;
-          report.filled     = e.qty.filled;
+        end
+        if (u.cancel_reason == RSN_REPLACE_FILLED) begin
+          report.price  = e.old_price;
+          report.qty    = e.old_leaves;
+          report.filled = e.qty.filled;
         end else begin
           report.qty    = e.leaves;
           report.filled = e.filled;

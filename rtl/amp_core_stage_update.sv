@@ -160,6 +160,11 @@ module amp_core_stage_update
     fill_start.ts = event_6.vev.ev.ts;
     fill_start.band_low = event_6.vev.cfg.band_low;
     fill_start.tick = event_6.vev.cfg.tick;
+    fill_start.account = event_6.op == OP_NEW ? event_6.vev.ev.msg.account : event_6.rec.account;
+    fill_start.stp_mode = event_6.vev.cfg.stp_mode;
+    fill_start.mrt_mode = event_6.vev.cfg.mrt_mode;
+    fill_start.entry_limit = event_6.entry_limit;
+    fill_start.limit_underflow = event_6.limit_underflow;
   end
 
   // ---------------------------------------------------------------------------
@@ -168,6 +173,7 @@ module amp_core_stage_update
   qty_t leaves;
   qty_t filled;
   logic killed;
+  logic stopped;  // self-trade prevention cancelled the remainder
   logic is_limit;
   logic rest_new;
   logic drop_new;
@@ -183,15 +189,18 @@ module amp_core_stage_update
     leaves = to_fill ? result_q.leaves : event_6.leaves;
     filled = to_fill ? result_q.filled : event_6.filled;
     killed = to_fill && result_q.killed;
+    stopped = to_fill && result_q.stopped;
     is_limit = event_6.vev.ev.msg.order_type == ORD_LIMIT;
 
     fill_new_done = event_6.action == ACT_FILL_NEW;
-    rest_new = event_6.action == ACT_REST || (fill_new_done && !killed && leaves != '0 && is_limit);
+    rest_new = event_6.action == ACT_REST ||
+               (fill_new_done && !killed && !stopped && leaves != '0 && is_limit);
     drop_new = event_6.action == ACT_NO_REST ||
-               (fill_new_done && (killed || (leaves != '0 && !is_limit)));
-    move = event_6.action == ACT_MOVE || (event_6.action == ACT_FILL_REPLACE && leaves != '0);
+               (fill_new_done && (killed || stopped || (leaves != '0 && !is_limit)));
+    move = event_6.action == ACT_MOVE ||
+           (event_6.action == ACT_FILL_REPLACE && leaves != '0 && !stopped);
     remove   = event_6.action == ACT_CANCEL || event_6.action == ACT_REPLACE_FILLED ||
-               (event_6.action == ACT_FILL_REPLACE && leaves == '0);
+               (event_6.action == ACT_FILL_REPLACE && (leaves == '0 || stopped));
     requeue = event_6.action == ACT_REQUEUE;
     requeue_links = requeue && event_6.next.valid;
     keep = event_6.action == ACT_KEEP;
@@ -334,6 +343,10 @@ module amp_core_stage_update
         if (move) begin
           items[1]   = ITEM_NEW_LEVEL;
           item_count = 2'd2;
+        end else if (stopped) begin
+          items[0]   = ITEM_CANCELLED;
+          items[1]   = ITEM_OLD_LEVEL;
+          item_count = 2'd2;
         end else begin
           item_count = 2'd1;
         end
@@ -366,7 +379,7 @@ module amp_core_stage_update
     update_d.new_agg = new_agg;
     update_d.rest_new = rest_new;
     update_d.cancel_reason = event_6.action == ACT_REPLACE_FILLED ? RSN_REPLACE_FILLED
-                                                                  : cancel_reason;
+                           : stopped ? RSN_STP : cancel_reason;
     update_d.items = items;
     update_d.item_count = item_count;
   end

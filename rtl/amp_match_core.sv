@@ -218,6 +218,7 @@ module amp_match_core
   logic                                     fill_item_valid;
   book_out_t                                fill_item;
   logic                                     count_fill;
+  logic                                     count_stp_cancel;
 
   // queues
   logic          [                     5:0] out_room;
@@ -484,7 +485,8 @@ module amp_match_core
       .occ_room         (occ_room),
       .item_valid       (fill_item_valid),
       .item             (fill_item),
-      .count_fill       (count_fill)
+      .count_fill       (count_fill),
+      .count_stp_cancel (count_stp_cancel)
   );
 
   // ---------------------------------------------------------------------------
@@ -627,6 +629,7 @@ module amp_match_core
       count.fill       <= count_fill;
       count.reject     <= count_reject;
       count.reason     <= count_reject ? count_reason : RSN_NONE;
+      count.stp_cancel <= count_stp_cancel;
     end
   end
 

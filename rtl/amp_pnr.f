@@ -47,6 +47,7 @@ rtl/amp_mrt.sv
 rtl/amp_core_issue.sv
 rtl/amp_core_stage_lookup.sv
 rtl/amp_core_stage_update.sv
+rtl/amp_core_stp.sv
 rtl/amp_core_fill.sv
 rtl/amp_core_report.sv
 rtl/amp_core_queues.sv
