@@ -501,6 +501,307 @@ task automatic test_latency();
   end
 endtask
 
+// ---------------------------------------------------------------------------
+// SELF-TRADE PREVENTION
+// ---------------------------------------------------------------------------
+// The model is not used for these events. Each one's reports and market data
+// are written out below, and the scripted expectation takes the place of the
+// model's once the event is sent into an idle engine.
+event_expect script = new();
+int stp_pulses;
+seq_t rate_seq;
+longint resting_cycles[$];
+
+always @(posedge clk) begin
+  if (rst_n && count.stp_cancel) stp_pulses++;
+  if (rst_n && out_valid && out_ready && !out.is_md && out.report.event_seq == rate_seq &&
+      out.report.side == 2'd1)
+    resting_cycles.push_back(cycle);
+end
+
+task automatic want_report(report_type_e rtype, reason_e reason, int side, order_type_e order_type,
+                           int instrument, int lane, coid_t coid, int price, int qty, int leaves,
+                           int filled, int match_id = 0);
+  report_t r;
+  r            = '0;
+  r.rtype      = rtype;
+  r.reason     = reason;
+  r.side       = 2'(side);
+  r.order_type = order_type;
+  r.instrument = 8'(instrument);
+  r.lane       = lane_t'(lane);
+  r.coid       = coid;
+  r.price      = price_t'(price);
+  r.qty        = qty_t'(qty);
+  r.leaves     = qty_t'(leaves);
+  r.filled     = qty_t'(filled);
+  r.match_id   = 32'(match_id);
+  script.reports.push_back(r);
+endtask
+
+task automatic want_level(int side, int instrument, int price, int qty, int orders);
+  md_t m;
+  m            = '0;
+  m.mtype      = MD_LEVEL;
+  m.side       = side[0];
+  m.instrument = 8'(instrument);
+  m.price      = price_t'(price);
+  m.qty        = agg_qty_t'(qty);
+  m.count      = 32'(orders);
+  script.mds.push_back(m);
+endtask
+
+task automatic want_trade(int instrument, int price, int qty, int match_id);
+  md_t m;
+  m            = '0;
+  m.mtype      = MD_TRADE;
+  m.instrument = 8'(instrument);
+  m.price      = price_t'(price);
+  m.qty        = agg_qty_t'(qty);
+  m.count      = 32'(match_id);
+  script.mds.push_back(m);
+endtask
+
+// every scripted event comes from session 0 of its lane
+task automatic send_scripted(msg_type_e kind, int lane, coid_t coid, int instrument, int side,
+                             order_type_e order_type, int price, int qty, ts_t ts);
+  drain();
+  script.seq = next_seq;
+  foreach (script.reports[n]) begin
+    script.reports[n].event_seq = next_seq;
+    script.reports[n].ts        = ts;
+  end
+  foreach (script.mds[n]) script.mds[n].event_seq = next_seq;
+  send(message(kind, lane, 0, coid, instrument, side, order_type, price, qty), ts);
+  if (expected.size() != 1)
+    fail($sformatf("seq %0d: %0d events waiting", script.seq, expected.size()));
+  else expected[0] = script;
+  script = new();
+endtask
+
+// instruments as setup_books leaves them, then halted for a new modes word
+task automatic set_stp(int instrument, stp_mode_e stp, mrt_mode_e mrt, int dwell);
+  admin(ADM_STATE, instrument, TS_HALTED, 0, 0, 0);
+  shadow_write(instrument, 6, dwell);
+  shadow_write(instrument, 7, {26'b0, stp, 2'b00, mrt});
+  repeat (2) @(posedge clk);
+  admin(ADM_COMMIT, instrument, TS_HALTED, 0, 0, 0);
+  admin(ADM_STATE, instrument, TS_CONTINUOUS, 0, 0, 0);
+endtask
+
+// Lane 0 (account 0) and lane 1 (account 1024) trade on eight instruments,
+// one mode or case each. Lane 0 is always the aggressor.
+task automatic test_stp();
+  ts_t t;
+  ts_t t3;
+  setup_books(8);
+  set_stp(0, STP_RESTING, MRT_OFF, 0);
+  set_stp(1, STP_AGGRESSOR, MRT_OFF, 0);
+  set_stp(2, STP_BOTH, MRT_OFF, 0);
+  set_stp(3, STP_RESTING, MRT_REJECT, 1000);
+  set_stp(4, STP_RESTING, MRT_OFF, 0);
+  set_stp(5, STP_BOTH, MRT_OFF, 0);
+  set_stp(6, STP_RESTING, MRT_OFF, 0);
+  set_stp(7, STP_AGGRESSOR, MRT_OFF, 0);
+  t = last_ts + 100;
+  add(0, 0, 64'h1001, 0, 1, ORD_LIMIT, 1200, 10, t + 1);
+  add(1, 0, 64'h2001, 0, 1, ORD_LIMIT, 1200, 5, t + 2);
+  add(0, 0, 64'h1002, 0, 1, ORD_LIMIT, 1201, 7, t + 3);
+  add(1, 0, 64'h2002, 0, 1, ORD_LIMIT, 1202, 8, t + 4);
+  add(1, 0, 64'h2101, 1, 1, ORD_LIMIT, 1300, 5, t + 5);
+  add(0, 0, 64'h1101, 1, 1, ORD_LIMIT, 1300, 6, t + 6);
+  add(1, 0, 64'h2102, 1, 1, ORD_LIMIT, 1300, 4, t + 7);
+  add(0, 0, 64'h1201, 2, 1, ORD_LIMIT, 1400, 4, t + 8);
+  add(1, 0, 64'h2201, 2, 1, ORD_LIMIT, 1400, 6, t + 9);
+  add(0, 0, 64'h1401, 4, 1, ORD_LIMIT, 1100, 5, t + 10);
+  add(1, 0, 64'h2401, 4, 1, ORD_LIMIT, 1101, 5, t + 11);
+  add(1, 0, 64'h2501, 5, 1, ORD_LIMIT, 1450, 6, t + 12);
+  add(0, 0, 64'h1501, 5, 1, ORD_LIMIT, 1450, 4, t + 13);
+  add(0, 0, 64'h1601, 6, 0, ORD_LIMIT, 1100, 5, t + 14);
+  add(0, 0, 64'h1602, 6, 1, ORD_LIMIT, 1200, 5, t + 15);
+  add(1, 0, 64'h2601, 6, 1, ORD_LIMIT, 1200, 3, t + 16);
+  add(0, 0, 64'h1701, 7, 0, ORD_LIMIT, 1100, 5, t + 17);
+  add(0, 0, 64'h1702, 7, 1, ORD_LIMIT, 1200, 4, t + 18);
+  t3 = t + 50;
+  add(0, 0, 64'h1301, 3, 1, ORD_LIMIT, 1500, 5, t3);
+  stp_pulses = 0;
+
+  // resting order too young: the aggressor goes
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_LIMIT, 3, 0, 64'h1302, 1500, 5, 5, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 0, ORD_LIMIT, 3, 0, 64'h1302, 1500, 5, 0, 0);
+  send_scripted(MSG_NEW, 0, 64'h1302, 3, 0, ORD_LIMIT, 1500, 5, t3 + 10);
+
+  // cancel resting, fill, cancel resting across levels, fill, rest
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_LIMIT, 0, 0, 64'h1003, 1202, 20, 20, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 1, ORD_LIMIT, 0, 0, 64'h1001, 1200, 10, 0, 0);
+  want_report(RPT_FILL, RSN_NONE, 0, ORD_LIMIT, 0, 0, 64'h1003, 1200, 5, 15, 5, 1);
+  want_report(RPT_FILL, RSN_NONE, 1, ORD_LIMIT, 0, 1, 64'h2001, 1200, 5, 0, 5, 1);
+  want_report(RPT_CANCELLED, RSN_STP, 1, ORD_LIMIT, 0, 0, 64'h1002, 1201, 7, 0, 0);
+  want_report(RPT_FILL, RSN_NONE, 0, ORD_LIMIT, 0, 0, 64'h1003, 1202, 8, 7, 13, 2);
+  want_report(RPT_FILL, RSN_NONE, 1, ORD_LIMIT, 0, 1, 64'h2002, 1202, 8, 0, 8, 2);
+  want_trade(0, 1200, 5, 1);
+  want_level(1, 0, 1200, 0, 0);
+  want_level(1, 0, 1201, 0, 0);
+  want_trade(0, 1202, 8, 2);
+  want_level(1, 0, 1202, 0, 0);
+  want_level(0, 0, 1202, 7, 1);
+  send_scripted(MSG_NEW, 0, 64'h1003, 0, 0, ORD_LIMIT, 1202, 20, t3 + 20);
+
+  // IOC fills one order and stops at its own, which stays
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_IOC, 1, 0, 64'h1103, 1300, 20, 20, 0);
+  want_report(RPT_FILL, RSN_NONE, 0, ORD_IOC, 1, 0, 64'h1103, 1300, 5, 15, 5, 3);
+  want_report(RPT_FILL, RSN_NONE, 1, ORD_LIMIT, 1, 1, 64'h2101, 1300, 5, 0, 5, 3);
+  want_report(RPT_CANCELLED, RSN_STP, 0, ORD_IOC, 1, 0, 64'h1103, 1300, 15, 0, 5);
+  want_trade(1, 1300, 5, 3);
+  want_level(1, 1, 1300, 10, 2);
+  send_scripted(MSG_NEW, 0, 64'h1103, 1, 0, ORD_IOC, 1300, 20, t3 + 30);
+
+  // limit stopped at the first order, nothing rests and the level is not touched
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_LIMIT, 1, 0, 64'h1104, 1305, 3, 3, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 0, ORD_LIMIT, 1, 0, 64'h1104, 1305, 3, 0, 0);
+  send_scripted(MSG_NEW, 0, 64'h1104, 1, 0, ORD_LIMIT, 1305, 3, t3 + 40);
+
+  // FOK whose dry pass meets its own order first is killed
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_FOK, 1, 0, 64'h1105, 1300, 4, 4, 0);
+  want_report(RPT_CANCELLED, RSN_FOK_KILL, 0, ORD_FOK, 1, 0, 64'h1105, 1300, 4, 0, 0);
+  send_scripted(MSG_NEW, 0, 64'h1105, 1, 0, ORD_FOK, 1300, 4, t3 + 45);
+
+  // both orders behind the stop are still there
+  want_report(RPT_ACK_CANCEL, RSN_NONE, 1, ORD_LIMIT, 1, 1, 64'h2102, 1300, 4, 0, 0);
+  want_level(1, 1, 1300, 6, 1);
+  send_scripted(MSG_CANCEL, 1, 64'h2102, 1, 1, ORD_LIMIT, 0, 0, t3 + 46);
+  want_report(RPT_ACK_CANCEL, RSN_NONE, 1, ORD_LIMIT, 1, 0, 64'h1101, 1300, 6, 0, 0);
+  want_level(1, 1, 1300, 0, 0);
+  send_scripted(MSG_CANCEL, 0, 64'h1101, 1, 1, ORD_LIMIT, 0, 0, t3 + 47);
+
+  // both: the resting order and then the aggressor
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_LIMIT, 2, 0, 64'h1203, 1400, 10, 10, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 1, ORD_LIMIT, 2, 0, 64'h1201, 1400, 4, 0, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 0, ORD_LIMIT, 2, 0, 64'h1203, 1400, 10, 0, 0);
+  want_level(1, 2, 1400, 6, 1);
+  send_scripted(MSG_NEW, 0, 64'h1203, 2, 0, ORD_LIMIT, 1400, 10, t3 + 50);
+  want_report(RPT_ACK_CANCEL, RSN_NONE, 1, ORD_LIMIT, 2, 1, 64'h2201, 1400, 6, 0, 0);
+  want_level(1, 2, 1400, 0, 0);
+  send_scripted(MSG_CANCEL, 1, 64'h2201, 2, 1, ORD_LIMIT, 0, 0, t3 + 60);
+
+  // FOK: its own order adds no volume, the next level fills it
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_FOK, 4, 0, 64'h1402, 1101, 5, 5, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 1, ORD_LIMIT, 4, 0, 64'h1401, 1100, 5, 0, 0);
+  want_report(RPT_FILL, RSN_NONE, 0, ORD_FOK, 4, 0, 64'h1402, 1101, 5, 0, 5, 4);
+  want_report(RPT_FILL, RSN_NONE, 1, ORD_LIMIT, 4, 1, 64'h2401, 1101, 5, 0, 5, 4);
+  want_level(1, 4, 1100, 0, 0);
+  want_trade(4, 1101, 5, 4);
+  want_level(1, 4, 1101, 0, 0);
+  send_scripted(MSG_NEW, 0, 64'h1402, 4, 0, ORD_FOK, 1101, 5, t3 + 70);
+
+  // FOK filled before it reaches its own order
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_FOK, 5, 0, 64'h1502, 1450, 6, 6, 0);
+  want_report(RPT_FILL, RSN_NONE, 0, ORD_FOK, 5, 0, 64'h1502, 1450, 6, 0, 6, 5);
+  want_report(RPT_FILL, RSN_NONE, 1, ORD_LIMIT, 5, 1, 64'h2501, 1450, 6, 0, 6, 5);
+  want_trade(5, 1450, 6, 5);
+  want_level(1, 5, 1450, 4, 1);
+  send_scripted(MSG_NEW, 0, 64'h1502, 5, 0, ORD_FOK, 1450, 6, t3 + 80);
+
+  // crossing replace takes its stored account
+  want_report(RPT_ACK_REPLACE, RSN_NONE, 0, ORD_LIMIT, 6, 0, 64'h1601, 1200, 10, 10, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 1, ORD_LIMIT, 6, 0, 64'h1602, 1200, 5, 0, 0);
+  want_report(RPT_FILL, RSN_NONE, 0, ORD_LIMIT, 6, 0, 64'h1601, 1200, 3, 7, 3, 6);
+  want_report(RPT_FILL, RSN_NONE, 1, ORD_LIMIT, 6, 1, 64'h2601, 1200, 3, 0, 3, 6);
+  want_trade(6, 1200, 3, 6);
+  want_level(1, 6, 1200, 0, 0);
+  want_level(0, 6, 1100, 0, 0);
+  want_level(0, 6, 1200, 7, 1);
+  send_scripted(MSG_REPLACE, 0, 64'h1601, 6, 0, ORD_LIMIT, 1200, 10, t3 + 90);
+
+  // crossing replace stopped: the order leaves the book
+  want_report(RPT_ACK_REPLACE, RSN_NONE, 0, ORD_LIMIT, 7, 0, 64'h1701, 1200, 8, 8, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 0, ORD_LIMIT, 7, 0, 64'h1701, 1200, 8, 0, 0);
+  want_level(0, 7, 1100, 0, 0);
+  send_scripted(MSG_REPLACE, 0, 64'h1701, 7, 0, ORD_LIMIT, 1200, 8, t3 + 100);
+  want_report(RPT_REJECT, RSN_UNKNOWN_ID, 0, ORD_LIMIT, 7, 0, 64'h1701, 0, 0, 0, 0);
+  send_scripted(MSG_CANCEL, 0, 64'h1701, 7, 0, ORD_LIMIT, 0, 0, t3 + 110);
+  want_report(RPT_ACK_CANCEL, RSN_NONE, 1, ORD_LIMIT, 7, 0, 64'h1702, 1200, 4, 0, 0);
+  want_level(1, 7, 1200, 0, 0);
+  send_scripted(MSG_CANCEL, 0, 64'h1702, 7, 1, ORD_LIMIT, 0, 0, t3 + 120);
+
+  // cancelled resting orders are gone from the directory, the aggressor rests
+  want_report(RPT_REJECT, RSN_UNKNOWN_ID, 1, ORD_LIMIT, 0, 0, 64'h1001, 0, 0, 0, 0);
+  send_scripted(MSG_CANCEL, 0, 64'h1001, 0, 1, ORD_LIMIT, 0, 0, t3 + 130);
+  want_report(RPT_ACK_CANCEL, RSN_NONE, 0, ORD_LIMIT, 0, 0, 64'h1003, 1202, 7, 0, 13);
+  want_level(0, 0, 1202, 0, 0);
+  send_scripted(MSG_CANCEL, 0, 64'h1003, 0, 0, ORD_LIMIT, 0, 0, t3 + 140);
+
+  // one nanosecond short of the dwell, then at exactly the dwell
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_LIMIT, 3, 0, 64'h1303, 1500, 5, 5, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 0, ORD_LIMIT, 3, 0, 64'h1303, 1500, 5, 0, 0);
+  send_scripted(MSG_NEW, 0, 64'h1303, 3, 0, ORD_LIMIT, 1500, 5, t3 + 999);
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_LIMIT, 3, 0, 64'h1304, 1500, 5, 5, 0);
+  want_report(RPT_CANCELLED, RSN_STP, 1, ORD_LIMIT, 3, 0, 64'h1301, 1500, 5, 0, 0);
+  want_level(1, 3, 1500, 0, 0);
+  want_level(0, 3, 1500, 5, 1);
+  send_scripted(MSG_NEW, 0, 64'h1304, 3, 0, ORD_LIMIT, 1500, 5, t3 + 1000);
+  want_report(RPT_ACK_CANCEL, RSN_NONE, 0, ORD_LIMIT, 3, 0, 64'h1304, 1500, 5, 0, 0);
+  want_level(0, 3, 1500, 0, 0);
+  send_scripted(MSG_CANCEL, 0, 64'h1304, 3, 0, ORD_LIMIT, 0, 0, t3 + 2000);
+
+  drain();
+  if (stp_pulses != 12) fail($sformatf("%0d self-trade cancel pulses, want 12", stp_pulses));
+endtask
+
+// 16 resting orders, 8 at one level and then one on each of 8 levels, every
+// other one the aggressor's own: cycles per further fill or cancel
+task automatic test_stp_rate();
+  ts_t t;
+  int filled;
+  int match_id;
+  int price;
+  longint gap;
+  longint worst_gap;
+  backpressure = 0;  // the measurement assumes a consumer that is always ready
+  setup_books(1);
+  set_stp(0, STP_RESTING, MRT_OFF, 0);
+  t = last_ts + 100;
+  for (int n = 0; n < 16; n++) begin
+    price = n < 8 ? 1200 : 1210 + 3 * (n - 8);
+    add(n % 2, 0, 64'h100 + n, 0, 1, ORD_LIMIT, price, 10, t + n);
+  end
+  want_report(RPT_ACK_NEW, RSN_NONE, 0, ORD_LIMIT, 0, 0, 64'h3, 1300, 80, 80, 0);
+  filled   = 0;
+  match_id = 0;
+  for (int n = 0; n < 16; n++) begin
+    price = n < 8 ? 1200 : 1210 + 3 * (n - 8);
+    if (n >= 8) want_level(1, 0, n == 8 ? 1200 : price - 3, 0, 0);
+    if (n % 2 == 0) begin
+      want_report(RPT_CANCELLED, RSN_STP, 1, ORD_LIMIT, 0, 0, 64'h100 + n, price, 10, 0, 0);
+    end else begin
+      filled += 10;
+      match_id++;
+      want_report(RPT_FILL, RSN_NONE, 0, ORD_LIMIT, 0, 0, 64'h3, price, 10, 80 - filled, filled,
+                  match_id);
+      want_report(RPT_FILL, RSN_NONE, 1, ORD_LIMIT, 0, 1, 64'h100 + n, price, 10, 0, 10, match_id);
+      want_trade(0, price, 10, match_id);
+    end
+  end
+  want_level(1, 0, 1231, 0, 0);
+  rate_seq = next_seq;
+  resting_cycles.delete();
+  send_scripted(MSG_NEW, 0, 64'h3, 0, 0, ORD_LIMIT, 1300, 80, t + 100);
+  drain();
+  worst_gap = 0;
+  for (int n = 1; n < resting_cycles.size(); n++) begin
+    gap = resting_cycles[n] - resting_cycles[n-1];
+    if (gap > worst_gap) worst_gap = gap;
+  end
+  if (resting_cycles.size() != 16) begin
+    fail($sformatf("%0d resting-order reports, want 16", resting_cycles.size()));
+  end else begin
+    $display(
+        "self-trade mix: 8 fills and 8 cancels, %0.2f cycles per further fill or cancel on average, %0d at most",
+        real'(resting_cycles[15] - resting_cycles[0]) / 15.0, worst_gap);
+  end
+  if (worst_gap > 6) fail($sformatf("%0d cycles between fills or cancels, target 6", worst_gap));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":      test_basic();
@@ -517,6 +818,8 @@ task automatic run_test(string name);
     "cross_after": test_cross_after();
     "throughput": test_throughput();
     "latency":    test_latency();
+    "stp":        test_stp();
+    "stp_rate":   test_stp_rate();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -72,3 +72,13 @@ TESTS += core_cross_after
 core_cross_after_TOP  := amp_engine_tb
 core_cross_after_F    := dv/core/core_tb.f
 core_cross_after_ARGS := +seed=1 +test=cross_after
+
+TESTS += core_stp
+core_stp_TOP  := amp_engine_tb
+core_stp_F    := dv/core/core_tb.f
+core_stp_ARGS := +seed=1 +test=stp
+
+TESTS += core_stp_rate
+core_stp_rate_TOP  := amp_engine_tb
+core_stp_rate_F    := dv/core/core_tb.f
+core_stp_rate_ARGS := +seed=1 +test=stp_rate
