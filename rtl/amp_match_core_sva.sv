@@ -59,7 +59,15 @@ module amp_match_core_sva
     input logic        mrt_we,
     input level_addr_t mrt_addr,
     input level_mrt_t  mrt_wdata,
-    input book_ev_t    level_wr_event
+    input book_ev_t    level_wr_event,
+
+    // self-trade cancels of the fill loop
+    input logic       prime_valid,
+    input book_ev_t   prime_event,
+    input book_out_t  fill_item,
+    input handle_t    fill_free_handle,
+    input handle_t    fill_qty_wr_addr,
+    input order_qty_t fill_qty_wdata
 );
 
   // ---------------------------------------------------------------------------
@@ -154,7 +162,45 @@ module amp_match_core_sva
 
   logic unused_fields;
 
-  assign unused_fields = ^{rec_wdata, mrt_wdata, writer};
+  assign unused_fields = ^{rec_wdata, mrt_wdata, writer, prime_event, fill_item};
+
+  // ---------------------------------------------------------------------------
+  // SELF-TRADE PREVENTION
+  // ---------------------------------------------------------------------------
+  // The crossing order's time, settings and account are held from stage 0.
+  // A replace brings its stored account, which is not known there.
+  logic      cross_new_q;
+  ts_t       cross_ts_q;
+  stp_mode_e cross_stp_q;
+  mrt_mode_e cross_mrt_q;
+  dwell_t    cross_dwell_q;
+  account_t  cross_account_q;
+  account_t  shadow_account  [NumOrders];
+  logic      stp_cancel;
+
+  always @(posedge clk) begin
+    if (prime_valid) begin
+      cross_new_q     <= prime_event.op == OP_NEW;
+      cross_ts_q      <= prime_event.vev.ev.ts;
+      cross_stp_q     <= prime_event.vev.cfg.stp_mode;
+      cross_mrt_q     <= prime_event.vev.cfg.mrt_mode;
+      cross_dwell_q   <= prime_event.vev.cfg.dwell;
+      cross_account_q <= prime_event.vev.ev.msg.account;
+    end
+  end
+
+  assign stp_cancel = fill_item_valid && !fill_item.is_md && fill_item.report.rtype == RPT_CANCELLED;
+
+  a_stp_cancel_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stp_cancel |-> fill_item.report.reason == RSN_STP && fill_free_push &&
+                   (cross_stp_q == STP_RESTING || cross_stp_q == STP_BOTH));
+
+  // a deferred cancel that fires later must find the removed order gone
+  a_removed_quantity_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_free_push |-> fill_qty_wr_en && fill_qty_wr_addr == fill_free_handle &&
+                       (fill_qty_wdata.filled == fill_qty_wdata.qty || !fill_qty_wdata.cancel_pending));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,6 +208,16 @@ module amp_match_core_sva
         shadow_live[h] <= 1'b0;
       end
     end else begin
+      if (stp_cancel && (!shadow_live[fill_free_handle] ||
+                         (cross_new_q && shadow_account[fill_free_handle] != cross_account_q))) begin
+        $error("self-trade cancel of handle %0d, not resting or of another account",
+               fill_free_handle);
+      end
+      if (stp_cancel && cross_mrt_q != MRT_OFF &&
+          cross_ts_q - shadow_entry_ts[fill_free_handle] < ts_t'(cross_dwell_q)) begin
+        $error("self-trade cancel at %0d of handle %0d entered at %0d, inside the dwell",
+               cross_ts_q, fill_free_handle, shadow_entry_ts[fill_free_handle]);
+      end
       if (mrt_en && mrt_we && mrt_wdata.bitmap == '0 && writer.vev.cfg.mrt_mode != MRT_OFF) begin
         for (int h = 0; h < NumOrders; h++) begin
           if (shadow_live[h] && shadow_level[h] == mrt_addr &&
@@ -177,6 +233,7 @@ module amp_match_core_sva
       if (rec_en && rec_we) begin
         shadow_live[rec_addr] <= 1'b1;
         shadow_entry_ts[rec_addr] <= rec_wdata.entry_ts;
+        shadow_account[rec_addr] <= rec_wdata.account;
         shadow_level[rec_addr] <= level_address(
             rec_wdata.instrument, rec_wdata.side, rec_wdata.level
         );
@@ -237,6 +294,12 @@ bind amp_match_core amp_match_core_sva u_amp_match_core_sva (
     .mrt_we            (mrt_we),
     .mrt_addr          (mrt_addr),
     .mrt_wdata         (mrt_wdata),
-    .level_wr_event    (update_level_wr_event)
+    .level_wr_event    (update_level_wr_event),
+    .prime_valid       (prime_valid),
+    .prime_event       (prime_event),
+    .fill_item         (fill_item),
+    .fill_free_handle  (fill_free_handle),
+    .fill_qty_wr_addr  (fill_qty_wr_addr),
+    .fill_qty_wdata    (fill_qty_wdata)
 );
 `endif
