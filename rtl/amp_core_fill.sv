@@ -508,7 +508,6 @@ module amp_core_fill
     if (step_start) begin
       fill_step_q   <= !stp_cancel_resting && !stp_cancel_aggressor;
       cancel_step_q <= stp_cancel_resting;
-      fill_match_q  <= match_id_q + 1'b1;
       if (stp_cancel_resting) begin
         fill_qty_q  <= resting_leaves;
         rest_full_q <= 1'b1;
@@ -519,6 +518,7 @@ module amp_core_fill
         fill_qty_q  <= fill_qty;
         rest_full_q <= resting_leaves <= leaves_q;
       end
+      fill_match_q <= stp_cancel_resting || stp_cancel_aggressor ? '0 : match_id_q + 1'b1;
     end
   end
 
@@ -675,13 +675,11 @@ module amp_core_fill
       fill_report.leaves     = current_leaves_q - fill_qty_q;
       fill_report.filled     = current_qty_q.filled + fill_qty_q;
     end
+    // a cancel takes the whole open quantity, so quantity and leaves come out right
     if (cancel_step_q) begin
-      fill_report.rtype    = RPT_CANCELLED;
-      fill_report.reason   = RSN_STP;
-      fill_report.qty      = current_leaves_q;
-      fill_report.leaves   = '0;
-      fill_report.filled   = current_qty_q.filled;
-      fill_report.match_id = '0;
+      fill_report.rtype  = RPT_CANCELLED;
+      fill_report.reason = RSN_STP;
+      fill_report.filled = current_qty_q.filled;
     end
   end
 
