@@ -1,5 +1,5 @@
-// Verdict, watchdog and random helpers shared by the store and ladder testbenches. The
-// including module declares clk and WatchdogCycles.
+// Verdict, watchdog and random helpers shared by the unit testbenches. The including module
+// declares clk and WatchdogCycles.
 
 // ---------------------------------------------------------------------------
 // RESULT

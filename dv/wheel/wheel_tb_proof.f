@@ -1,0 +1,2 @@
++define+AMP_CFG_PROOF
+-f dv/wheel/wheel_tb.f
