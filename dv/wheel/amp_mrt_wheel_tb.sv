@@ -8,6 +8,7 @@ module amp_mrt_wheel_tb;
   localparam longint unsigned AdvanceLimit = 2 * WheelEntries + 64;  // ready cycles of an advance
   localparam int unsigned PushSpacing = 4;
   localparam bucket_t BucketCeiling = '1;
+  localparam realtime DriveDelay = 0.1;  // ns after the clock edge
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -235,12 +236,19 @@ module amp_mrt_wheel_tb;
     return entry;
   endfunction
 
+  // Inputs change a little after the clock edge, so that a request set twice
+  // in one step settles before the next edge samples it.
+  task automatic settle();
+    step();
+    #(DriveDelay);
+  endtask
+
   // One cycle: requests drop after their cycle, fire_ready is drawn again.
   task automatic next_cycle();
-    step();
-    push_valid <= 1'b0;
-    adv_valid  <= 1'b0;
-    fire_ready <= chance(ready_percent);
+    settle();
+    push_valid = 1'b0;
+    adv_valid  = 1'b0;
+    fire_ready = chance(ready_percent);
   endtask
 
   function automatic bit push_allowed();
@@ -253,16 +261,16 @@ module amp_mrt_wheel_tb;
   task automatic push(int unsigned distance);
     if (model_count >= WheelEntries || model_now > BucketCeiling - 16) return;
     while (!push_allowed()) next_cycle();
-    push_valid      <= 1'b1;
-    push_due_bucket <= model_now + bucket_t'(distance);
-    push_entry      <= random_entry();
+    push_valid      = 1'b1;
+    push_due_bucket = model_now + bucket_t'(distance);
+    push_entry      = random_entry();
     next_cycle();
   endtask
 
   task automatic start_advance(bucket_t target);
     while (advancing) next_cycle();
-    adv_valid  <= 1'b1;
-    adv_bucket <= target;
+    adv_valid  = 1'b1;
+    adv_bucket = target;
     next_cycle();
   endtask
 
@@ -407,16 +415,16 @@ module amp_mrt_wheel_tb;
   // The first cycle after reset takes a push.
   task automatic apply_reset();
     in_reset = 1'b1;
-    rst_n <= 1'b0;
-    push_valid <= 1'b0;
-    adv_valid <= 1'b0;
-    repeat (3) step();
+    rst_n = 1'b0;
+    push_valid = 1'b0;
+    adv_valid = 1'b0;
+    repeat (3) settle();
     model_reset();
-    rst_n           <= 1'b1;
-    push_valid      <= 1'b1;
-    push_due_bucket <= bucket_t'(1 + random_below(WheelSlots));
-    push_entry      <= random_entry();
-    in_reset = 1'b0;
+    rst_n           = 1'b1;
+    push_valid      = 1'b1;
+    push_due_bucket = bucket_t'(1 + random_below(WheelSlots));
+    push_entry      = random_entry();
+    in_reset        = 1'b0;
     next_cycle();
     if (model_count != 1) fail("push in the first cycle after reset not taken");
   endtask
@@ -430,8 +438,8 @@ module amp_mrt_wheel_tb;
       push_random(WheelEntries < 24 ? WheelEntries - 1 : 24);
       ready_percent = 30;
       while (advancing) next_cycle();
-      adv_valid  <= 1'b1;
-      adv_bucket <= jump_target(WheelSlots);
+      adv_valid  = 1'b1;
+      adv_bucket = jump_target(WheelSlots);
       next_cycle();
       while (advancing && advance_fires == 0) next_cycle();
       repeat (wait_cycles) begin
@@ -452,8 +460,8 @@ module amp_mrt_wheel_tb;
     repeat (16) begin
       push_random(3);
       while (advancing) next_cycle();
-      adv_valid  <= 1'b1;
-      adv_bucket <= jump_target(1 + random_below(WheelSlots));
+      adv_valid  = 1'b1;
+      adv_bucket = jump_target(1 + random_below(WheelSlots));
       next_cycle();
       do @(negedge clk); while (!adv_done);
       if (chance(50) && model_count < WheelEntries) begin
