@@ -34,18 +34,22 @@ module amp_mrt_wheel
   localparam int unsigned FireDepth = 3;  // one read in flight and two queued keep one per cycle
   localparam int unsigned FireCountWidth = $clog2(FireDepth + 1);
   localparam int unsigned SpanWidth = WheelSlotWidth + 1;
+  localparam int unsigned CompareChunk = 15;  // bits of one carry chain in the bucket compare
+  localparam int unsigned HighWidth = TsWidth - WheelSlotWidth;  // bucket bits above the slot
+  localparam int unsigned HighSplit = HighWidth / 2;  // increment of those bits in two stages
 
   typedef logic [WheelIndexWidth-1:0] entry_index_t;
   typedef logic [WheelSlotWidth-1:0] slot_t;
+  typedef logic [HighWidth-1:0] bucket_high_t;
 
   typedef struct packed {
     wheel_entry_t entry;
-    bucket_t      due_bucket;
+    slot_t        slot;
   } fire_t;
 
   typedef enum logic [1:0] {
     ADV_IDLE    = 2'd0,
-    ADV_COMPARE = 2'd1,  // subtract of the two buckets
+    ADV_COMPARE = 2'd1,  // distance from now_bucket to the target
     ADV_SELECT  = 2'd2,  // due slots that hold entries
     ADV_DRAIN   = 2'd3
   } adv_state_e;
@@ -68,11 +72,22 @@ module amp_mrt_wheel
   adv_state_e adv_state_q;
   bucket_t now_bucket_q;
   bucket_t target_q;
-  bucket_t distance_q;
-  logic later_q;
+  bucket_high_t now_high_next_q;  // now_bucket above the slot bits, plus one
+  logic ahead_q;  // target past now_bucket
+  logic far_q;  // target WheelSlots buckets or more ahead
+  slot_t near_q;  // low bits of the distance
+  logic [HighSplit-1:0] target_next_low_q;
+  logic target_next_carry_q;
+  bucket_high_t target_high_next;
+  bucket_high_t target_high;
+  bucket_high_t now_high;
+  slot_t target_low;
+  slot_t now_low;
+  logic high_same;
+  logic high_next;
+  logic high_later;
   logic adv_done_q;
   logic adv_take;
-  logic select_ahead;
   logic [SpanWidth-1:0] select_span;
   logic [WheelSlots-1:0] select_pending;
   logic drain_finish;
@@ -84,15 +99,14 @@ module amp_mrt_wheel
   wheel_count_t list_left_q;
   entry_index_t list_head_q;
   logic list_first_q;
-  bucket_t list_bucket_q;
+  slot_t list_slot_q;
   logic pick;
   slot_t pick_distance;
   slot_t pick_slot;
-  bucket_t pick_bucket;
   logic read_issue;
   entry_index_t read_addr;
   logic read_q;
-  bucket_t read_bucket_q;
+  slot_t read_slot_q;
 
   // pool RAMs
   wheel_entry_t payload_rdata;
@@ -181,13 +195,39 @@ module amp_mrt_wheel
   // ---------------------------------------------------------------------------
   // ADVANCE
   // ---------------------------------------------------------------------------
-  assign adv_take = adv_valid && adv_state_q == ADV_IDLE;
+  assign adv_take  = adv_valid && adv_state_q == ADV_IDLE;
   assign base_slot = now_bucket_q[WheelSlotWidth-1:0] + 1'b1;
 
+  // A 64-bit carry chain misses 2.5 ns, so the compare looks at the bits
+  // above the slot with equality tests against now_bucket and its successor,
+  // and with a later-than test built from short chains.
+  function automatic logic later_than(input bucket_high_t left, input bucket_high_t right);
+    logic later;
+    later = 1'b0;
+    for (int unsigned low = 0; low < HighWidth; low += CompareChunk) begin
+      later = left[low+:CompareChunk] > right[low+:CompareChunk] ||
+          (left[low+:CompareChunk] == right[low+:CompareChunk] && later);
+    end
+    return later;
+  endfunction
+
+  assign target_high = target_q[TsWidth-1:WheelSlotWidth];
+  assign target_low = target_q[WheelSlotWidth-1:0];
+  assign now_high = now_bucket_q[TsWidth-1:WheelSlotWidth];
+  assign now_low = now_bucket_q[WheelSlotWidth-1:0];
+  assign high_same = target_high == now_high;
+  assign high_next = target_high == now_high_next_q;
+  assign high_later = later_than(target_high, now_high);
+
   // A distance of WheelSlots buckets or more makes every slot due.
-  assign select_ahead = later_q && distance_q != '0;
-  assign select_span = (distance_q[TsWidth-1:WheelSlotWidth] != '0) ? SpanWidth'(WheelSlots) :
-      SpanWidth'(distance_q[WheelSlotWidth-1:0]);
+  assign select_span = far_q ? SpanWidth'(WheelSlots) : SpanWidth'(near_q);
+
+  // The bucket bits above the slot, plus one, for the fire buckets of the next
+  // advance. The low half is added in the compare stage.
+  assign target_high_next = {
+    target_q[TsWidth-1:WheelSlotWidth+HighSplit] + (HighWidth - HighSplit)'(target_next_carry_q),
+    target_next_low_q
+  };
 
   always_comb begin
     for (int unsigned distance = 0; distance < WheelSlots; distance++) begin
@@ -199,18 +239,20 @@ module amp_mrt_wheel
   assign drain_finish = adv_state_q == ADV_DRAIN && pending_q == '0 && list_left_q == '0 &&
       !read_q && fire_queue_count == '0;
   assign advance_finish = drain_finish ||
-      (adv_state_q == ADV_SELECT && (!select_ahead || select_pending == '0));
+      (adv_state_q == ADV_SELECT && (!ahead_q || select_pending == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adv_state_q  <= ADV_IDLE;
-      now_bucket_q <= '0;
-      adv_done_q   <= 1'b0;
-      pending_q    <= '0;
+      adv_state_q     <= ADV_IDLE;
+      now_bucket_q    <= '0;
+      now_high_next_q <= bucket_high_t'(1);
+      adv_done_q      <= 1'b0;
+      pending_q       <= '0;
     end else begin
       adv_done_q <= advance_finish;
-      if (advance_finish && select_ahead) begin
-        now_bucket_q <= target_q;
+      if (advance_finish && ahead_q) begin
+        now_bucket_q    <= target_q;
+        now_high_next_q <= target_high_next;
       end
       if (pick) begin
         pending_q[pick_distance] <= 1'b0;
@@ -241,14 +283,18 @@ module amp_mrt_wheel
     end
   end
 
-  // The distance and its sign are held until the drain ends, so select_ahead
-  // stays valid for the bucket update in the final cycle.
+  // The compare results are held until the drain ends, so ahead_q stays
+  // valid for the bucket update in the final cycle.
   always_ff @(posedge clk) begin
     if (adv_take) begin
       target_q <= adv_bucket;
     end
     if (adv_state_q == ADV_COMPARE) begin
-      {later_q, distance_q} <= {1'b1, target_q} - {1'b0, now_bucket_q};
+      ahead_q <= high_later || (high_same && target_low > now_low);
+      far_q <= (high_later && !high_next) || (high_next && target_low >= now_low);
+      near_q <= target_low - now_low;
+      {target_next_carry_q, target_next_low_q} <=
+          {1'b0, target_q[WheelSlotWidth+:HighSplit]} + 1'b1;
     end
   end
 
@@ -273,7 +319,6 @@ module amp_mrt_wheel
 
   assign pick_distance = first_set(pending_q);
   assign pick_slot = base_slot + pick_distance;
-  assign pick_bucket = now_bucket_q + bucket_t'(pick_distance) + 1'b1;
   assign pick = adv_state_q == ADV_DRAIN && pending_q != '0 &&
       (list_left_q == '0 || (list_left_q == wheel_count_t'(1) && read_issue));
 
@@ -298,14 +343,14 @@ module amp_mrt_wheel
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      list_head_q   <= slot_head_q[pick_slot];
-      list_bucket_q <= pick_bucket;
+      list_head_q <= slot_head_q[pick_slot];
+      list_slot_q <= pick_slot;
     end
     if (pick || read_issue) begin
       list_first_q <= pick;
     end
     if (read_issue) begin
-      read_bucket_q <= list_bucket_q;
+      read_slot_q <= list_slot_q;
     end
   end
 
@@ -341,8 +386,9 @@ module amp_mrt_wheel
   // FIRE QUEUE
   // ---------------------------------------------------------------------------
   // Reads are issued only with room for them, so the queue is never full when
-  // data arrives.
-  assign fire_queue_in = '{entry: payload_rdata, due_bucket: read_bucket_q};
+  // data arrives. An entry carries its slot, and its due bucket is the one
+  // bucket of that slot past now_bucket.
+  assign fire_queue_in = '{entry: payload_rdata, slot: read_slot_q};
 
   amp_fifo #(
       .Width($bits(fire_t)),
@@ -360,7 +406,9 @@ module amp_mrt_wheel
   );
 
   assign fire_entry = fire_queue_out.entry;
-  assign fire_due_bucket = fire_queue_out.due_bucket;
+  assign fire_due_bucket = {
+    (fire_queue_out.slot <= now_low) ? now_high_next_q : now_high, fire_queue_out.slot
+  };
   assign fire_take = fire_valid && fire_ready;
 
   // ---------------------------------------------------------------------------

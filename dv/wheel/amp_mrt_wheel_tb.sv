@@ -381,10 +381,15 @@ module amp_mrt_wheel_tb;
 
   // Bucket values near the top of the 64-bit range.
   task automatic test_large();
+    bucket_t backward_steps[6] = '{1, 15, 16, 17, 64'h1_0000_0000, 64'h7FFF_0000_0000_0000};
     $display("large: bucket values near 2^63 and 2^64");
     ready_percent = 80;
     advance_to(64'h7FFF_FFFF_FFFF_FFF3);
     test_random(300);
+    // backward targets, within the slot bits and across them
+    push_random(4);
+    foreach (backward_steps[i]) advance_to(model_now - backward_steps[i]);
+    advance_to('0);
     advance_to(BucketCeiling - 64'd200 - bucket_t'(random_below(16)));
     test_random(400);
     advance_to(BucketCeiling - 64'd16);
