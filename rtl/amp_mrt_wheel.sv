@@ -1,4 +1,4 @@
-// Timer wheel of deferred cancels: sixteen bucket slots of linked entries in one pool.
+// Timer wheel of deferred cancels, with sixteen bucket slots of linked entries in one pool.
 module amp_mrt_wheel
   import amp_pkg::*;
 (
@@ -306,8 +306,8 @@ module amp_mrt_wheel
   // ---------------------------------------------------------------------------
   // The next list is picked in the cycle that reads the last entry of the
   // current one, so slots follow each other without a gap. After the head,
-  // each read address is the link word of the read before; the RAM holds its
-  // output through stalls.
+  // each read address is the link word of the read before, which the RAM
+  // holds through stalls.
   function automatic slot_t first_set(input logic [WheelSlots-1:0] bits);
     first_set = '0;
     for (int distance = WheelSlots - 1; distance >= 0; distance--) begin
