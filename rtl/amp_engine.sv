@@ -83,6 +83,7 @@ module amp_engine
   logic                                    store_core_open_rd_data;
   session_link_t                           store_core_snext_rd_data;
   session_entry_t                          store_core_stab_rd_data;
+  lane_word_rd_t                           store_core_lane_rd_data;
   logic                                    store_sweep_done;
 
   logic                                    core_ladder_ptr_en;
@@ -279,6 +280,9 @@ module amp_engine
       .stab_rd_en     (1'b0),
       .stab_rd_session('0),
       .stab_rd_data   (store_core_stab_rd_data),
+      .lane_rd_en     (1'b0),
+      .lane_rd_addr   ('0),
+      .lane_rd_data   (store_core_lane_rd_data),
       .live_orders    (live_orders)
   );
 
@@ -319,6 +323,6 @@ module amp_engine
   logic unused_ok;
 
   assign unused_ok = &{1'b0, ctrl_core_cfg_rd_data, store_core_snext_rd_data,
-                       store_core_stab_rd_data};
+                       store_core_stab_rd_data, store_core_lane_rd_data};
 
 endmodule

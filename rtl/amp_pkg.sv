@@ -431,6 +431,21 @@ package amp_pkg;
     count_t      count;
   } session_entry_t;
 
+  // per-lane bitmap of the sessions holding orders, kept in words
+  localparam int unsigned SessionWordBits = (SessionsPerLane < 32) ? SessionsPerLane : 32;
+  localparam int unsigned SessionWordsPerLane = SessionsPerLane / SessionWordBits;
+  localparam int unsigned SessionWordWidth = (SessionWordsPerLane > 1) ? $clog2(
+      SessionWordsPerLane
+  ) : 1;
+
+  typedef logic [LaneWidth+SessionWordWidth-1:0] lane_word_addr_t;  // {lane, word}
+
+  // lane word read: the word's order flags and, for the whole lane, which words have any
+  typedef struct packed {
+    logic [SessionWordsPerLane-1:0] word_summary;
+    logic [SessionWordBits-1:0]     order_flags;
+  } lane_word_rd_t;
+
   typedef enum logic [1:0] {
     SESS_LINK   = 2'd0,  // append handle at the tail of the session list
     SESS_UNLINK = 2'd1,  // remove handle from the session list

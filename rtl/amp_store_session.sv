@@ -2,34 +2,33 @@
 module amp_store_session
   import amp_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    output logic           sweep_done,
-    input  logic           sess_valid,
-    output logic           sess_ready,
-    input  session_req_t   sess_req,
-    output logic           sess_idle,
-    input  logic           open_rd_en,
-    input  gsession_t      open_rd_session,
-    output logic           open_rd_data,
-    input  logic           snext_rd_en,
-    input  handle_t        snext_rd_addr,
-    output session_link_t  snext_rd_data,
-    input  logic           stab_rd_en,
-    input  gsession_t      stab_rd_session,
-    output session_entry_t stab_rd_data
+    input  logic            clk,
+    input  logic            rst_n,
+    output logic            sweep_done,
+    input  logic            sess_valid,
+    output logic            sess_ready,
+    input  session_req_t    sess_req,
+    output logic            sess_idle,
+    input  logic            open_rd_en,
+    input  gsession_t       open_rd_session,
+    output logic            open_rd_data,
+    input  logic            snext_rd_en,
+    input  handle_t         snext_rd_addr,
+    output session_link_t   snext_rd_data,
+    input  logic            stab_rd_en,
+    input  gsession_t       stab_rd_session,
+    output session_entry_t  stab_rd_data,
+    input  logic            lane_rd_en,
+    input  lane_word_addr_t lane_rd_addr,
+    output lane_word_rd_t   lane_rd_data
 );
 
   localparam int unsigned SessionCount = 2 ** GlobalSessionWidth;
-  localparam int unsigned BitmapWordBits = (SessionsPerLane < 32) ? SessionsPerLane : 32;
-  localparam int unsigned BitmapBitWidth = $clog2(BitmapWordBits);
-  localparam int unsigned BitmapWords = SessionsPerLane / BitmapWordBits;  // words per lane
-  localparam int unsigned BitmapWordWidth = (BitmapWords > 1) ? $clog2(BitmapWords) : 1;
-  localparam int unsigned BitmapDepth = 2 ** (LaneWidth + BitmapWordWidth);
-  localparam int unsigned BitmapAddrWidth = LaneWidth + BitmapWordWidth;
+  localparam int unsigned BitmapBitWidth = $clog2(SessionWordBits);
+  localparam int unsigned BitmapDepth = 2 ** $bits(lane_word_addr_t);
 
-  typedef logic [BitmapAddrWidth-1:0] lane_addr_t;
-  typedef logic [BitmapWordBits-1:0] lane_flags_t;
+  typedef lane_word_addr_t lane_addr_t;
+  typedef logic [SessionWordBits-1:0] lane_flags_t;
 
   // one word per lane and group of sessions: open flags and order-holding flags
   typedef struct packed {
@@ -64,7 +63,7 @@ module amp_store_session
     lane_t lane;
     local_session = session[LaneSessionWidth-1:0];
     lane = session[GlobalSessionWidth-1:LaneSessionWidth];
-    return {lane, BitmapWordWidth'((LaneSessionWidth + 1)'(local_session) >> BitmapBitWidth)};
+    return {lane, SessionWordWidth'((LaneSessionWidth + 1)'(local_session) >> BitmapBitWidth)};
   endfunction
 
   function automatic lane_flags_t lane_flag_of(input logic [BitmapBitWidth-1:0] index);
@@ -122,8 +121,10 @@ module amp_store_session
   // ---------------------------------------------------------------------------
   // STAGE CONTROL
   // ---------------------------------------------------------------------------
-  // A walk read takes the link and table ports for its cycle, so the unit
-  // neither issues nor writes then; the read stage keeps its data meanwhile.
+  // A walk read takes the link, table and lane word ports for its cycle, so
+  // the unit neither issues nor writes then; the read stage keeps its data
+  // meanwhile. Walk reads therefore never wait, and the unit loses at most the
+  // cycles the walker reads in.
   logic           walk_read;
   logic           issue;
   logic           read_valid_q;
@@ -135,7 +136,7 @@ module amp_store_session
   logic           read_advance;
   pending_write_t read_write;
 
-  assign walk_read = snext_rd_en || stab_rd_en;
+  assign walk_read = snext_rd_en || stab_rd_en || lane_rd_en;
   assign issue = queue_valid && !write_valid_q && !walk_read && sweep_done;
   assign queue_pop = issue;
   assign write_go = write_valid_q && !walk_read;
@@ -265,7 +266,10 @@ module amp_store_session
     lane_en   = 1'b0;
     lane_we   = 1'b0;
     lane_addr = lane_addr_of(queue_req.session);
-    if (write_go) begin
+    if (lane_rd_en) begin
+      lane_en   = 1'b1;
+      lane_addr = lane_rd_addr;
+    end else if (write_go) begin
       lane_en   = write_q.lane_we;
       lane_we   = 1'b1;
       lane_addr = write_q.lane_addr;
@@ -481,6 +485,28 @@ module amp_store_session
   end
 
   // ---------------------------------------------------------------------------
+  // LANE WORD READS
+  // ---------------------------------------------------------------------------
+  // The data is valid in the cycle after the read only, because the unit's
+  // own reads reuse the RAM output. The lane's summary row is taken with the
+  // read, so row and word both show every write made before the read cycle.
+  lane_t                           lane_rd_lane;
+  logic  [SessionWordsPerLane-1:0] lane_rd_summary_q;
+  logic                            lane_rd_live_q;
+
+  assign lane_rd_lane = lane_rd_addr[$bits(lane_word_addr_t)-1-:LaneWidth];
+
+  always_ff @(posedge clk) begin
+    if (lane_rd_en) begin
+      lane_rd_summary_q <= summary_q[{lane_rd_lane, SessionWordWidth'(0)}+:SessionWordsPerLane];
+      lane_rd_live_q    <= summary_q[lane_rd_addr];
+    end
+  end
+
+  assign lane_rd_data.word_summary = lane_rd_summary_q;
+  assign lane_rd_data.order_flags  = lane_rd_live_q ? lane_rdata.order_flags : '0;
+
+  // ---------------------------------------------------------------------------
   // OPEN FLAG READS
   // ---------------------------------------------------------------------------
   // A copy of the open flags with a read port of its own, so flag reads never
@@ -491,7 +517,7 @@ module amp_store_session
 
   amp_ram_1r1w #(
       .Depth(BitmapDepth),
-      .Width(BitmapWordBits)
+      .Width(SessionWordBits)
   ) u_open_ram (
       .clk(clk),
       .rd_en(open_rd_en),

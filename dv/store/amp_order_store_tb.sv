@@ -5,60 +5,58 @@ module amp_order_store_tb;
   import amp_pkg::*;
 
   localparam int unsigned SessionCount = 2 ** GlobalSessionWidth;
-  localparam int unsigned BitmapWordBits = (SessionsPerLane < 32) ? SessionsPerLane : 32;
-  localparam int unsigned BitmapWordsPerLane = SessionsPerLane / BitmapWordBits;
-  localparam int unsigned BitmapWordWidth = (BitmapWordsPerLane > 1) ? $clog2(
-      BitmapWordsPerLane
-  ) : 1;
-  localparam int unsigned BitmapDepth = 2 ** (LaneWidth + BitmapWordWidth);
+  localparam int unsigned BitmapDepth = 2 ** $bits(lane_word_addr_t);
   localparam int unsigned RecentFreeWindow = 6;  // cycles before a freed handle must be reused first
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic           clk = 1'b0;
-  logic           rst_n = 1'b0;
-  logic           sweep_done;
-  logic           rec_en = 1'b0;
-  logic           rec_we = 1'b0;
-  handle_t        rec_addr = '0;
-  order_rec_t     rec_wdata = '0;
-  order_rec_t     rec_rdata;
-  logic           qty_en = 1'b0;
-  logic           qty_we = 1'b0;
-  handle_t        qty_addr = '0;
-  order_qty_t     qty_wdata = '0;
-  order_qty_t     qty_rdata;
-  logic           lnext_en = 1'b0;
-  logic           lnext_we = 1'b0;
-  handle_t        lnext_addr = '0;
-  handle_ptr_t    lnext_wdata = '0;
-  handle_ptr_t    lnext_rdata;
-  logic           lprev_en = 1'b0;
-  logic           lprev_we = 1'b0;
-  handle_t        lprev_addr = '0;
-  handle_ptr_t    lprev_wdata = '0;
-  handle_ptr_t    lprev_rdata;
-  logic           alloc_valid;
-  handle_t        alloc_handle;
-  logic           alloc_take = 1'b0;
-  logic           free_valid = 1'b0;
-  handle_t        free_handle = '0;
-  logic           free_ready;
-  logic           sess_valid = 1'b0;
-  logic           sess_ready;
-  session_req_t   sess_req = '0;
-  logic           sess_idle;
-  logic           open_rd_en = 1'b0;
-  gsession_t      open_rd_session = '0;
-  logic           open_rd_data;
-  logic           snext_rd_en = 1'b0;
-  handle_t        snext_rd_addr = '0;
-  session_link_t  snext_rd_data;
-  logic           stab_rd_en = 1'b0;
-  gsession_t      stab_rd_session = '0;
-  session_entry_t stab_rd_data;
-  count_t         live_orders;
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  logic            sweep_done;
+  logic            rec_en = 1'b0;
+  logic            rec_we = 1'b0;
+  handle_t         rec_addr = '0;
+  order_rec_t      rec_wdata = '0;
+  order_rec_t      rec_rdata;
+  logic            qty_en = 1'b0;
+  logic            qty_we = 1'b0;
+  handle_t         qty_addr = '0;
+  order_qty_t      qty_wdata = '0;
+  order_qty_t      qty_rdata;
+  logic            lnext_en = 1'b0;
+  logic            lnext_we = 1'b0;
+  handle_t         lnext_addr = '0;
+  handle_ptr_t     lnext_wdata = '0;
+  handle_ptr_t     lnext_rdata;
+  logic            lprev_en = 1'b0;
+  logic            lprev_we = 1'b0;
+  handle_t         lprev_addr = '0;
+  handle_ptr_t     lprev_wdata = '0;
+  handle_ptr_t     lprev_rdata;
+  logic            alloc_valid;
+  handle_t         alloc_handle;
+  logic            alloc_take = 1'b0;
+  logic            free_valid = 1'b0;
+  handle_t         free_handle = '0;
+  logic            free_ready;
+  logic            sess_valid = 1'b0;
+  logic            sess_ready;
+  session_req_t    sess_req = '0;
+  logic            sess_idle;
+  logic            open_rd_en = 1'b0;
+  gsession_t       open_rd_session = '0;
+  logic            open_rd_data;
+  logic            snext_rd_en = 1'b0;
+  handle_t         snext_rd_addr = '0;
+  session_link_t   snext_rd_data;
+  logic            stab_rd_en = 1'b0;
+  gsession_t       stab_rd_session = '0;
+  session_entry_t  stab_rd_data;
+  logic            lane_rd_en = 1'b0;
+  lane_word_addr_t lane_rd_addr = '0;
+  lane_word_rd_t   lane_rd_data;
+  count_t          live_orders;
 
   always #1.25 clk = !clk;
 
@@ -105,6 +103,9 @@ module amp_order_store_tb;
       .stab_rd_en(stab_rd_en),
       .stab_rd_session(stab_rd_session),
       .stab_rd_data(stab_rd_data),
+      .lane_rd_en(lane_rd_en),
+      .lane_rd_addr(lane_rd_addr),
+      .lane_rd_data(lane_rd_data),
       .live_orders(live_orders)
   );
 
@@ -195,16 +196,16 @@ module amp_order_store_tb;
   // ---------------------------------------------------------------------------
   // SESSION MODEL
   // ---------------------------------------------------------------------------
-  int unsigned                      session_list [SessionCount]                       [$];
-  bit                               model_open   [SessionCount];
-  int                               owner        [   NumOrders];
-  instr_t                           scope_instr  [   NumOrders];
-  logic                             scope_side   [   NumOrders];
-  logic        [BitmapWordBits-1:0] bitmap_mirror[ BitmapDepth];  // last word written
+  int unsigned                       session_list [SessionCount]                       [$];
+  bit                                model_open   [SessionCount];
+  int                                owner        [   NumOrders];
+  instr_t                            scope_instr  [   NumOrders];
+  logic                              scope_side   [   NumOrders];
+  logic        [SessionWordBits-1:0] bitmap_mirror[ BitmapDepth];  // last word written
 
   // handles that no session list holds and no queued request links
-  int unsigned                      link_pool    [           $];
-  bit                               in_link_pool [   NumOrders];
+  int unsigned                       link_pool    [           $];
+  bit                                in_link_pool [   NumOrders];
 
   function automatic void link_pool_reset();
     link_pool.delete();
@@ -279,21 +280,24 @@ module amp_order_store_tb;
   endfunction
 
   // walk and flag reads are checked one cycle later when the unit was idle
-  bit             expect_next_q = 1'b0;
-  session_link_t  expected_next_q;
-  int unsigned    expected_next_handle_q;
-  bit             expect_entry_q = 1'b0;
-  session_entry_t expected_entry_q;
-  int unsigned    expected_entry_session_q;
-  bit             expect_open_q = 1'b0;
-  bit             expected_open_q;
-  int unsigned    expected_open_session_q;
-  int unsigned    read_checks = 0;
-  longint         session_accepts = 0;
-  longint         session_issued = 0;
-  longint         last_busy_cycle = 0;
-  longint         last_accept_cycle = 0;
-  longint         session_busy_cycles = 0;
+  bit              expect_next_q = 1'b0;
+  session_link_t   expected_next_q;
+  int unsigned     expected_next_handle_q;
+  bit              expect_entry_q = 1'b0;
+  session_entry_t  expected_entry_q;
+  int unsigned     expected_entry_session_q;
+  bit              expect_open_q = 1'b0;
+  bit              expected_open_q;
+  int unsigned     expected_open_session_q;
+  bit              expect_lane_q = 1'b0;
+  lane_word_rd_t   expected_lane_q;
+  lane_word_addr_t expected_lane_addr_q;
+  int unsigned     read_checks = 0;
+  longint          session_accepts = 0;
+  longint          session_issued = 0;
+  longint          last_busy_cycle = 0;
+  longint          last_accept_cycle = 0;
+  longint          session_busy_cycles = 0;
 
   function automatic session_entry_t model_entry(int unsigned s);
     session_entry_t entry;
@@ -306,6 +310,8 @@ module amp_order_store_tb;
     end
     return entry;
   endfunction
+
+  `include "amp_lane_word_model.svh"
 
   function automatic bit same_ptr(handle_ptr_t actual, handle_ptr_t expected);
     return actual.valid == expected.valid && (!expected.valid || actual.handle == expected.handle);
@@ -355,9 +361,18 @@ module amp_order_store_tb;
              ));
       end
     end
+    if (expect_lane_q) begin
+      read_checks++;
+      if (lane_rd_data != expected_lane_q) begin
+        fail($sformatf(
+             "lane word %0d: %p, expected %p", expected_lane_addr_q, lane_rd_data, expected_lane_q
+             ));
+      end
+    end
     expect_next_q  = 1'b0;
     expect_entry_q = 1'b0;
     expect_open_q  = 1'b0;
+    expect_lane_q  = 1'b0;
 
     // reads of this cycle, expected from requests accepted before it
     if (sess_idle && snext_rd_en && owner[snext_rd_addr] != -1) begin
@@ -375,6 +390,11 @@ module amp_order_store_tb;
       expect_entry_q = 1'b1;
       expected_entry_session_q = stab_rd_session;
       expected_entry_q = model_entry(stab_rd_session);
+    end
+    if (sess_idle && lane_rd_en) begin
+      expect_lane_q = 1'b1;
+      expected_lane_addr_q = lane_rd_addr;
+      expected_lane_q = model_lane_word(lane_rd_addr);
     end
     if (sess_idle && open_rd_en) begin
       expect_open_q = 1'b1;
@@ -400,12 +420,12 @@ module amp_order_store_tb;
 
   function automatic void check_bitmap();
     for (int unsigned word = 0; word < BitmapDepth; word++) begin
-      logic [BitmapWordBits-1:0] expected = '0;
-      int unsigned lane = word / (2 ** BitmapWordWidth);
-      int unsigned index = word % (2 ** BitmapWordWidth);
-      if (index >= BitmapWordsPerLane) continue;
-      for (int unsigned b = 0; b < BitmapWordBits; b++) begin
-        int unsigned s = lane * SessionsPerLane + index * BitmapWordBits + b;
+      logic [SessionWordBits-1:0] expected = '0;
+      int unsigned lane = word / (2 ** SessionWordWidth);
+      int unsigned index = word % (2 ** SessionWordWidth);
+      if (index >= SessionWordsPerLane) continue;
+      for (int unsigned b = 0; b < SessionWordBits; b++) begin
+        int unsigned s = lane * SessionsPerLane + index * SessionWordBits + b;
         expected[b] = session_list[s].size() != 0;
       end
       if (dut.u_session.summary_q[word] != (expected != '0)) begin
@@ -568,8 +588,8 @@ module amp_order_store_tb;
     hot_sessions.delete();
     hot_sessions.push_back(global_session(0, 0));
     hot_sessions.push_back(global_session(0, 1));
-    hot_sessions.push_back(global_session(0, BitmapWordBits - 1));
-    hot_sessions.push_back(global_session(0, BitmapWordBits));
+    hot_sessions.push_back(global_session(0, SessionWordBits - 1));
+    hot_sessions.push_back(global_session(0, SessionWordBits));
     hot_sessions.push_back(global_session(1, 0));
     hot_sessions.push_back(global_session(NumLanes - 1, SessionsPerLane - 1));
     hot_sessions.push_back(global_session(NumLanes / 2, 5));
@@ -646,6 +666,7 @@ module amp_order_store_tb;
     end
     snext_rd_en <= 1'b0;
     stab_rd_en <= 1'b0;
+    lane_rd_en <= 1'b0;
     open_rd_en <= chance(read_percent);
     open_rd_session <= gsession_t'(hot_sessions[random_below(hot_sessions.size())]);
     if (chance(read_percent)) begin
@@ -653,6 +674,10 @@ module amp_order_store_tb;
       if (session_list[s].size() != 0 && chance(70)) begin
         snext_rd_en   <= 1'b1;
         snext_rd_addr <= handle_t'(session_list[s][random_below(session_list[s].size())]);
+      end else if (chance(30)) begin
+        lane_rd_en <= 1'b1;
+        lane_rd_addr <= lane_word_addr_t'(s / SessionsPerLane * (2 ** SessionWordWidth) +
+                                          s % SessionsPerLane / SessionWordBits);
       end else begin
         stab_rd_en      <= 1'b1;
         stab_rd_session <= gsession_t'(s);
@@ -685,6 +710,11 @@ module amp_order_store_tb;
       step();
       stab_rd_en <= 1'b0;
       open_rd_en <= 1'b0;
+      lane_rd_en <= 1'b1;
+      lane_rd_addr <= lane_word_addr_t'(s / SessionsPerLane * (2 ** SessionWordWidth) +
+                                        s % SessionsPerLane / SessionWordBits);
+      step();
+      lane_rd_en <= 1'b0;
       foreach (session_list[s][j]) begin
         snext_rd_en   <= 1'b1;
         snext_rd_addr <= handle_t'(session_list[s][j]);
