@@ -1,0 +1,2 @@
++define+AMP_CFG_PNR
+-f dv/walk/walk_tb.f
