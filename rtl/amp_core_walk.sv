@@ -517,8 +517,8 @@ module amp_core_walk
   // ---------------------------------------------------------------------------
   // CANCELS
   // ---------------------------------------------------------------------------
-  // An order takes the settings read only when the output register is sure to
-  // be free a cycle later, so the settings are never held.
+  // An order enters only when the output register will be free in the next
+  // cycle, because the settings read is not held.
   assign cfg_rd_en         = cancel_enter;
   assign cfg_rd_instrument = cur_q.instrument;
 

@@ -236,7 +236,8 @@ module amp_core_walk_tb;
   // WALK MODEL
   // ---------------------------------------------------------------------------
   hcancel_t expected_q[$];
-  int unsigned walk_passed = 0;  // orders the walk passes over
+  int unsigned orders_passed = 0;  // orders the walks pass over
+  int unsigned mass_level_walks = 0;
 
   function automatic hcancel_t model_cancel(walk_cmd_t c, int unsigned h, bit filter,
                                             int unsigned s);
@@ -266,7 +267,7 @@ module amp_core_walk_tb;
     for (int i = 0; i < session_list[s].size(); i++) begin
       int unsigned h = session_list[s][i];
       if (model_in_scope(c, h)) expected_q.push_back(model_cancel(c, h, 1'b0, s));
-      else walk_passed++;
+      else orders_passed++;
     end
   endfunction
 
@@ -287,7 +288,6 @@ module amp_core_walk_tb;
     int unsigned s = int'(global_session(c.lane, c.session));
     int unsigned instrument = int'(instr_t'(c.instrument));
     expected_q.delete();
-    walk_passed = 0;
     unique case (c.kind)
       WALK_SESSION: model_session(c, s);
       WALK_LANE: begin
@@ -304,6 +304,7 @@ module amp_core_walk_tb;
         if (c.side != SIDE_SELL) book_side_orders += side_total(instrument, 1'b0);
         if (c.side != SIDE_BUY) book_side_orders += side_total(instrument, 1'b1);
         if (c.instrument != InstrAll && book_side_orders < session_list[s].size()) begin
+          mass_level_walks++;
           if (c.side != SIDE_SELL) model_levels(c, instrument, 1'b0, 1'b1, s);
           if (c.side != SIDE_BUY) model_levels(c, instrument, 1'b1, 1'b1, s);
         end else begin
@@ -509,10 +510,11 @@ module amp_core_walk_tb;
   function automatic void random_book(int unsigned count);
     clear_book();
     if (count > NumOrders) count = NumOrders;
+    // half the orders go to four busy sessions, so that walks are long
     repeat (count) begin
+      int unsigned s = hot_sessions[random_below(chance(50)?4 : hot_sessions.size())];
       add_order(free_handle(), hot_instruments[random_below(hot_instruments.size())],
-                1'(random_below(2)), random_level(), hot_sessions[random_below(hot_sessions.size()
-                )]);
+                1'(random_below(2)), random_level(), s);
     end
   endfunction
 
@@ -818,7 +820,8 @@ module amp_core_walk_tb;
     if (test_name == "rate" || test_name == "all") test_rate();
     if (test_name == "backpressure" || test_name == "all") test_backpressure();
     if (test_name == "reset" || test_name == "all") test_reset();
-    $display("%0d walks and %0d cancels checked", walks_checked, cancels_checked);
+    $display("%0d walks and %0d cancels checked, %0d orders passed over, %0d mass cancels by level",
+             walks_checked, cancels_checked, orders_passed, mass_level_walks);
     if (walks_checked == 0) fail("no walk checked");
     finish_test();
   end
