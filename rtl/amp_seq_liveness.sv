@@ -15,7 +15,8 @@ module amp_seq_liveness
     input  logic                    rejoin,
     output logic                    live,
     output logic                    heard,        // something arrived since the lane died
-    output logic                    death
+    output logic                    death,
+    output logic                    rejoined      // the rejoin made the lane live again
 );
 
   logic                    live_q;
@@ -92,7 +93,11 @@ module amp_seq_liveness
     end
   end
 
-  assign live  = live_q;
+  // A rejoin decided from an older snapshot finds the lane disabled or already live, and is
+  // not a return to life.
+  assign rejoined = rejoin && enable && !live_q;
+
+  assign live = live_q;
   assign heard = heard_q;
 
 endmodule

@@ -23,7 +23,9 @@ module amp_sequencer
     output logic                         rej_valid,
     input  logic                         rej_ready,
     output lane_reject_t                 rej,
-    output lane_health_t                 health        [NumLanes]
+    output lane_health_t                 health        [NumLanes],
+    output logic          [NumLanes-1:0] timeout_pulse,             // the lane was declared dead
+    output logic          [NumLanes-1:0] rejoin_pulse               // a dead lane came back
 );
 
   localparam int unsigned RankBits = 3;  // rank is taken modulo 8
@@ -115,11 +117,14 @@ module amp_sequencer
         .rejoin     (rejoin[l]),
         .live       (live[l]),
         .heard      (heard[l]),
-        .death      (death[l])
+        .death      (death[l]),
+        .rejoined   (rejoin_pulse[l])
     );
 
     assign health[l] = '{live: live[l], level: level[l], watermark: ts_t'(watermark[l])};
   end
+
+  assign timeout_pulse = death;
 
   // RANK AND TIE GROUPS
   // A tie group is two or more consecutive message releases with one timestamp. Once a group

@@ -22,7 +22,9 @@ module amp_sequencer_sva
     input lane_health_t                            health        [NumLanes],
     input logic         [NumLanes-1:0]             death,
     input logic                                    ev_room,
-    input logic         [NumLanes-1:0][TsBits-1:0] watermark
+    input logic         [NumLanes-1:0][TsBits-1:0] watermark,
+    input logic         [NumLanes-1:0]             timeout_pulse,
+    input logic         [NumLanes-1:0]             rejoin_pulse
 );
 
   // OUTPUT HANDSHAKES
@@ -124,6 +126,29 @@ module amp_sequencer_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         death[l] && health[l].level != '0 |-> ev_room)
     else $error("%m: lane %0d timed out with buffered messages during an egress stall", l);
+
+    // LANE HEALTH PULSES
+    // Exactly one timeout pulse per death and one rejoin pulse per return, and a lane that was
+    // disabled goes down without a timeout pulse.
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timeout_pulse[l] |-> health[l].live && !rejoin_pulse[l] ##1 !health[l].live)
+    else $error("%m: lane %0d timeout pulse without a death", l);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rejoin_pulse[l] |-> !health[l].live ##1 health[l].live)
+    else $error("%m: lane %0d rejoin pulse without a return", l);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        health[l].live && cfg.lane_enable[l] ##1 !health[l].live |-> $past(
+        timeout_pulse[l]
+    ))
+    else $error("%m: lane %0d died without a timeout pulse", l);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !health[l].live ##1 health[l].live |-> $past(
+        rejoin_pulse[l]
+    ))
+    else $error("%m: lane %0d came back without a rejoin pulse", l);
   end
 
 endmodule
@@ -148,6 +173,8 @@ bind amp_sequencer amp_sequencer_sva #(
     .health        (health),
     .death         (death),
     .ev_room       (ev_room),
-    .watermark     (watermark)
+    .watermark     (watermark),
+    .timeout_pulse (timeout_pulse),
+    .rejoin_pulse  (rejoin_pulse)
 );
 `endif
