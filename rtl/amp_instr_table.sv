@@ -29,6 +29,11 @@ module amp_instr_table
     input  instr_t                              shadow_rd_instrument,
     input  logic           [               3:0] shadow_rd_field,
     output logic           [              31:0] shadow_rd_data,
+    // software live port
+    input  logic                                live_rd_en,
+    input  instr_t                              live_rd_instrument,
+    input  logic           [               3:0] live_rd_field,
+    output logic           [              31:0] live_rd_data,
     // live settings for walks
     input  logic                                cfg_rd_en,
     input  instr_t                              cfg_rd_instrument,
@@ -145,33 +150,42 @@ module amp_instr_table
 
   assign admin_rd_shadow = shadow_q[event_rd_instrument];
 
-  // SHADOW READ
-  instr_cfg_t shadow_rd_entry;
-  logic [31:0] shadow_rd_word;
-
-  assign shadow_rd_entry = shadow_q[shadow_rd_instrument];
-
-  always_comb begin
-    case (shadow_rd_field)
-      FieldTick: shadow_rd_word = 32'(shadow_rd_entry.tick);
-      FieldLot: shadow_rd_word = 32'(shadow_rd_entry.lot);
-      FieldBandLow: shadow_rd_word = 32'(shadow_rd_entry.band_low);
-      FieldBandHigh: shadow_rd_word = 32'(shadow_rd_entry.band_high);
-      FieldMaxQty: shadow_rd_word = 32'(shadow_rd_entry.max_qty);
-      FieldRefPrice: shadow_rd_word = 32'(shadow_rd_entry.ref_price);
-      FieldDwell: shadow_rd_word = 32'(shadow_rd_entry.dwell);
-      FieldModes:
-      shadow_rd_word = {26'd0, shadow_rd_entry.stp_mode, 2'd0, shadow_rd_entry.mrt_mode};
-      FieldState: shadow_rd_word = {30'd0, live_q[shadow_rd_instrument].state};
-      default: shadow_rd_word = '0;
+  // ---------------------------------------------------------------------------
+  // SOFTWARE READS
+  // ---------------------------------------------------------------------------
+  // Both ports return words in the order of the shadow registers, and word 8 is the live state.
+  function automatic logic [31:0] table_word(instr_cfg_t cfg, trading_state_e state,
+                                             logic [3:0] field);
+    case (field)
+      FieldTick:     return 32'(cfg.tick);
+      FieldLot:      return 32'(cfg.lot);
+      FieldBandLow:  return 32'(cfg.band_low);
+      FieldBandHigh: return 32'(cfg.band_high);
+      FieldMaxQty:   return 32'(cfg.max_qty);
+      FieldRefPrice: return 32'(cfg.ref_price);
+      FieldDwell:    return 32'(cfg.dwell);
+      FieldModes:    return {26'd0, cfg.stp_mode, 2'd0, cfg.mrt_mode};
+      FieldState:    return {30'd0, state};
+      default:       return '0;
     endcase
-  end
+  endfunction
 
+  // A read and a commit to the same entry in one cycle return the entry before the commit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_rd_data <= '0;
     end else if (shadow_rd_en) begin
-      shadow_rd_data <= shadow_rd_word;
+      shadow_rd_data <= table_word(shadow_q[shadow_rd_instrument],
+                                   live_q[shadow_rd_instrument].state, shadow_rd_field);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_rd_data <= '0;
+    end else if (live_rd_en) begin
+      live_rd_data <= table_word(live_q[live_rd_instrument].cfg, live_q[live_rd_instrument].state,
+                                 live_rd_field);
     end
   end
 

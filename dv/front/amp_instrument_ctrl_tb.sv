@@ -30,6 +30,10 @@ module amp_instrument_ctrl_tb;
   instr_t                              shadow_rd_instrument;
   logic           [               3:0] shadow_rd_field;
   logic           [              31:0] shadow_rd_data;
+  logic                                live_rd_en;
+  instr_t                              live_rd_instrument;
+  logic           [               3:0] live_rd_field;
+  logic           [              31:0] live_rd_data;
   commit_status_e                      last_commit_status;
   instr_t                              last_commit_instrument;
   bucket_shift_t                       bucket_shift;
@@ -55,6 +59,10 @@ module amp_instrument_ctrl_tb;
       .shadow_rd_instrument(shadow_rd_instrument),
       .shadow_rd_field(shadow_rd_field),
       .shadow_rd_data(shadow_rd_data),
+      .live_rd_en(live_rd_en),
+      .live_rd_instrument(live_rd_instrument),
+      .live_rd_field(live_rd_field),
+      .live_rd_data(live_rd_data),
       .last_commit_status(last_commit_status),
       .last_commit_instrument(last_commit_instrument),
       .bucket_shift(bucket_shift),
@@ -78,6 +86,7 @@ module amp_instrument_ctrl_tb;
     ITEM_EVENT,
     ITEM_SHADOW_WRITE,
     ITEM_SHADOW_READ,
+    ITEM_LIVE_READ,
     ITEM_CFG_READ,
     ITEM_WHEEL,
     ITEM_QUIET
@@ -368,8 +377,9 @@ module amp_instrument_ctrl_tb;
       items.push_back(item);
     endfunction
 
-    function logic [31:0] model_shadow_word(input int instrument, input int field);
-      instr_cfg_t entry = model_shadow[instrument%TableDepth];
+    // word of a shadow or live entry in register order, word 8 being the live state
+    function logic [31:0] model_word(input instr_cfg_t entry, input int instrument,
+                                     input int field);
       case (field)
         0: return entry.tick;
         1: return entry.lot;
@@ -384,13 +394,25 @@ module amp_instrument_ctrl_tb;
       endcase
     endfunction
 
-    function void add_shadow_read(input int instrument, input int field);
+    function void add_table_read(input bit live, input int instrument, input int field);
       item_t item;
-      item.kind = ITEM_SHADOW_READ;
+      item.kind = live ? ITEM_LIVE_READ : ITEM_SHADOW_READ;
       item.instrument = instr_t'(instrument);
       item.field = 4'(field);
-      item.data = model_shadow_word(instrument, field);
+      item.data = model_word(
+          live ? model_live[instrument%TableDepth].cfg : model_shadow[instrument%TableDepth],
+          instrument,
+          field
+      );
       items.push_back(item);
+    endfunction
+
+    function void add_shadow_read(input int instrument, input int field);
+      add_table_read(1'b0, instrument, field);
+    endfunction
+
+    function void add_live_read(input int instrument, input int field);
+      add_table_read(1'b1, instrument, field);
     endfunction
 
     function void add_cfg_read(input int instrument);
@@ -662,20 +684,29 @@ module amp_instrument_ctrl_tb;
           @(negedge clk);
           shadow_wr = '0;
         end
-        ITEM_SHADOW_READ: begin
-          shadow_rd_en = 1'b1;
+        ITEM_SHADOW_READ, ITEM_LIVE_READ: begin
+          automatic bit live = item.kind == ITEM_LIVE_READ;
+          automatic logic [31:0] data;
+          shadow_rd_en = !live;
+          live_rd_en = live;
           shadow_rd_instrument = item.instrument;
+          live_rd_instrument = item.instrument;
           shadow_rd_field = item.field;
+          live_rd_field = item.field;
           @(negedge clk);
           shadow_rd_en = 1'b0;
+          live_rd_en = 1'b0;
           shadow_rd_instrument = instr_t'($urandom());
+          live_rd_instrument = instr_t'($urandom());
           @(negedge clk);
-          if (shadow_rd_data !== item.data) begin
+          data = live ? live_rd_data : shadow_rd_data;
+          if (data !== item.data) begin
             fail($sformatf(
-                 "shadow read %0d field %0d: got %h, expected %h",
+                 "%s read %0d field %0d: got %h, expected %h",
+                 live ? "live" : "shadow",
                  item.instrument,
                  item.field,
-                 shadow_rd_data,
+                 data,
                  item.data
                  ));
           end
@@ -831,6 +862,9 @@ module amp_instrument_ctrl_tb;
     shadow_rd_en = 1'b0;
     shadow_rd_instrument = '0;
     shadow_rd_field = '0;
+    live_rd_en = 1'b0;
+    live_rd_instrument = '0;
+    live_rd_field = '0;
     cfg_rd_en = 1'b0;
     cfg_rd_instrument = '0;
     wheel_empty = 1'b1;
@@ -911,6 +945,48 @@ module amp_instrument_ctrl_tb;
   };
   int unsigned dwell_edges[16] = DwellEdges;
 
+  // A live read enabled in the cycle a commit writes the entry returns the entry before it. That
+  // cycle ends with the edge that moves last_commit_instrument to the committed instrument.
+  task automatic check_live_read_race(input instr_cfg_t cfg);
+    int instrument = 1;
+    bit commit_done = 1'b0;
+    logic [31:0] data_seen[$];
+    instr_t instrument_seen[$];
+    int first = -1;
+    if (last_commit_instrument === instr_t'(instrument))
+      fail("race check needs another instrument");
+    stim.add_commit(instrument, cfg, CMT_OK);
+    fork
+      begin
+        run_items();
+        commit_done = 1'b1;
+      end
+      begin
+        live_rd_en = 1'b1;
+        live_rd_instrument = instr_t'(instrument);
+        live_rd_field = 4'd0;
+        while (!commit_done) begin
+          @(negedge clk);
+          data_seen.push_back(live_rd_data);
+          instrument_seen.push_back(last_commit_instrument);
+        end
+        live_rd_en = 1'b0;
+      end
+    join
+    foreach (instrument_seen[i]) begin
+      if (first < 0 && instrument_seen[i] === instr_t'(instrument)) first = i;
+    end
+    if (first < 1 || first + 1 >= data_seen.size()) fail("race check saw no commit");
+    for (int i = 0; i <= first; i++) begin
+      if (data_seen[i] !== '0) fail($sformatf("live tick %h before the commit", data_seen[i]));
+    end
+    if (data_seen[first+1] !== 32'(cfg.tick)) begin
+      fail($sformatf("live tick %h after the commit, expected %h", data_seen[first+1], cfg.tick));
+    end
+    for (int field = 0; field < 10; field++) stim.add_live_read(instrument, field);
+    run_items();
+  endtask
+
   task automatic test_commit();
     instr_cfg_t good;
     instr_cfg_t cfg;
@@ -923,6 +999,7 @@ module amp_instrument_ctrl_tb;
     good.max_qty = 1000;
     good.dwell = 15 << ShiftAtReset;
     good.mrt_mode = MRT_REJECT;
+    check_live_read_race(good);
 
     // state before any commit
     stim.add_admin(ADM_STATE, 0, TS_CONTINUOUS);
@@ -1068,6 +1145,7 @@ module amp_instrument_ctrl_tb;
       stim.add_config(instrument, random);
       stim.add_admin(ADM_COMMIT, instrument);
       stim.add_shadow_read(instrument, $urandom_range(15));
+      stim.add_live_read(instrument, $urandom_range(15));
       if ($urandom_range(3) == 0)
         stim.add_admin(ADM_STATE, instrument, trading_state_e'($urandom_range(3)));
       if ($urandom_range(7) == 0)
