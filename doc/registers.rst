@@ -26,23 +26,30 @@ header gives every offset, field and code below.
 Identification and status
 --------------------------
 
-====== ============= ====== ========== ==========================================================
-offset name          access reset      fields
-====== ============= ====== ========== ==========================================================
-0x0000 ID            RO     0x414D5048 fixed identification word
-0x0004 VERSION       RO     0x00010000 major [31:16], minor [15:0]
-0x0008 CONFIG        RO     size       lanes [7:0], instruments [15:8], log2 of the number of
-                                       orders [20:16]
-0x0010 STATUS        RO     0x00000A01 init done [0], bucket shift [12:8], overflow CAM entry in
-                                       use per lane [23:16]
-0x0014 LIVE_ORDERS   RO     0          resting orders [15:0]
-0x0018 EGRESS_STATUS RO     0          report queue level [3:0], market-data queue level [11:8]
-====== ============= ====== ========== ==========================================================
+====== ================ ====== ========== =======================================================
+offset name             access reset      fields
+====== ================ ====== ========== =======================================================
+0x0000 ID               RO     0x414D5048 fixed identification word
+0x0004 VERSION          RO     0x00010000 major [31:16], minor [15:0]
+0x0008 CONFIG           RO     size       lanes [7:0], instruments [15:8], log2 of the number
+                                          of orders [20:16]
+0x0010 STATUS           RO     0x00000A01 init done [0], bucket shift [12:8], overflow CAM entry
+                                          in use per lane [23:16]
+0x0014 LIVE_ORDERS      RO     0          resting orders [15:0]
+0x0018 EGRESS_STATUS    RO     0          report queue level [3:0], market-data queue level
+                                          [11:8]
+0x001C WHEEL_STATUS     RO     0          deferred cancels waiting in the timer wheel [15:0]
+0x0020 WHEEL_HIGH_WATER RO     0          most deferred cancels waiting at once since reset
+                                          [15:0]
+====== ================ ====== ========== =======================================================
 
 CONFIG reads 0x000F4008 at full size, 0x000B0408 at layout size and
 0x00040102 at proof size. The bucket shift is the engine's live value, which
 changes only through a sequenced BUCKET_SHIFT command. Since no read is served
 before ``init_done``, the init done bit always reads as 1.
+
+The two wheel words show the engine's own counts. WHEEL_HIGH_WATER is cleared
+by reset alone, and COUNTER_CLEAR leaves it as it is.
 
 Sequencer settings
 ------------------
@@ -89,6 +96,35 @@ Reset clears the shadow table. The values are checked only by the COMMIT
 command, which refuses a bad entry with its status code. An MRT mode of 3 is
 refused at the register. STATE gives the live trading state of the selected
 instrument, which only a STATE command changes.
+
+Live instrument table
+---------------------
+
+====== ============== ====== ===== =========================================================
+offset name           access reset fields
+====== ============== ====== ===== =========================================================
+0x0260 LIVE_TICK      RO     0     live word 0
+0x0264 LIVE_LOT       RO     0     live word 1
+0x0268 LIVE_BAND_LOW  RO     0     live word 2, signed
+0x026C LIVE_BAND_HIGH RO     0     live word 3, signed
+0x0270 LIVE_MAX_QTY   RO     0     live word 4
+0x0274 LIVE_REF_PRICE RO     0     live word 5, signed
+0x0278 LIVE_DWELL     RO     0     live word 6, in ns
+0x027C LIVE_MODES     RO     0     live word 7, MRT mode [1:0], STP mode [5:4]
+====== ============== ====== ===== =========================================================
+
+Live words 0 to 7 are the live entry of the instrument in INSTR_SELECT, the
+values the engine trades with. They are packed like the shadow words, and the
+live trading state is STATE above. Reset clears the live table, and only a
+COMMIT command that succeeds changes an entry, by copying the shadow entry into
+it.
+
+Like every other register, a live word is sampled in the cycle after the
+read's address handshake. A commit whose table write falls in that cycle is
+not seen, so the read returns the entry as it was before the commit. The
+engine changes COMMIT_STATUS at the same clock edge as the live entry, so a
+live word read never shows a commit that a COMMIT_STATUS read taken at the
+same time would not show.
 
 Admin command queue
 -------------------
@@ -147,32 +183,54 @@ doorbell never finds one pending.
 Counters
 --------
 
-====================== ==================== ====== ===== ===================================
-offset                 name                 access reset fields
-====================== ==================== ====== ===== ===================================
-0x0500                 COUNTER_CLEAR        WO     \-    clear every counter [0]
-0x0510                 EVENT_COUNT_LOW      RO     0     events executed, bits 31:0
-0x0514                 EVENT_COUNT_HIGH     RO     0     events executed, bits 63:32
-0x0518                 FILL_COUNT_LOW       RO     0     fills, bits 31:0
-0x051C                 FILL_COUNT_HIGH      RO     0     fills, bits 63:32
-0x0800 + 4 × *r*       REJECT_COUNT[*r*]    RO     0     rejects with reason code *r*
-====================== ==================== ====== ===== ===================================
+====================== ====================== ====== ===== =====================================
+offset                 name                   access reset fields
+====================== ====================== ====== ===== =====================================
+0x0500                 COUNTER_CLEAR          WO     \-    clear every counter [0]
+0x0510                 EVENT_COUNT_LOW        RO     0     events executed, bits 31:0
+0x0514                 EVENT_COUNT_HIGH       RO     0     events executed, bits 63:32
+0x0518                 FILL_COUNT_LOW         RO     0     fills, bits 31:0
+0x051C                 FILL_COUNT_HIGH        RO     0     fills, bits 63:32
+0x0520                 MASS_CANCEL_COUNT_LOW  RO     0     mass cancels finished, bits 31:0
+0x0524                 MASS_CANCEL_COUNT_HIGH RO     0     mass cancels finished, bits 63:32
+0x0528                 DEFERRED_COUNT_LOW     RO     0     cancels deferred, bits 31:0
+0x052C                 DEFERRED_COUNT_HIGH    RO     0     cancels deferred, bits 63:32
+0x0530                 FIRED_COUNT_LOW        RO     0     deferred cancels fired, bits 31:0
+0x0534                 FIRED_COUNT_HIGH       RO     0     deferred cancels fired, bits 63:32
+0x0538                 FIRE_LATE_COUNT_LOW    RO     0     deferred cancels late, bits 31:0
+0x053C                 FIRE_LATE_COUNT_HIGH   RO     0     deferred cancels late, bits 63:32
+0x0540                 STP_CANCEL_COUNT_LOW   RO     0     self-trade cancels, bits 31:0
+0x0544                 STP_CANCEL_COUNT_HIGH  RO     0     self-trade cancels, bits 63:32
+0x0800 + 4 × *r*       REJECT_COUNT[*r*]      RO     0     rejects with reason code *r*
+====================== ====================== ====== ===== =====================================
 
 There are 64 reject counters, one per reason code from 0 to 63. Counter *r*
 counts every lane checker reject, late reject and engine reject with reason
 *r*, and several in one cycle all count. Late rejects are counted when the
 publisher takes them from the sequencer. Reject counters are 32 bits and stop
-at 0xFFFFFFFF. The event counter counts every event that leaves the book
-stages, admin and time events included, and the fill counter every fill. Both
-are 64 bits. A read of a low word
-latches the matching high word, so the high word read next belongs to the
-same value.
+at 0xFFFFFFFF.
+
+The event counter counts every event that leaves the book stages, admin and
+time events included, and the fill counter every fill. The engine adds the
+cancel counters:
+
+* the mass cancel counter counts mass cancels whose walk over the book has
+  finished;
+* the deferred counter counts cancels placed in the timer wheel;
+* the fired counter counts deferred cancels that took effect when their bucket
+  came due;
+* the late counter counts deferred cancels that came due after their order had
+  already left the book;
+* the self-trade counter counts orders cancelled by self-trade prevention.
+
+These seven counters are 64 bits. A read of a low word latches the matching
+high word, so the high word read next belongs to the same value.
 
 A counter read returns every pulse that reached the block at least two cycles
 before the cycle of the read's address handshake, and none later. A clear acts
-in its apply cycle, on the reject, event, fill and accept counters together.
-Pulses of the apply cycle and later are counted from zero, and earlier ones
-are cleared.
+in its apply cycle, on every counter of this section and every lane counter
+together. Pulses of the apply cycle and later are counted from zero, and
+earlier ones are cleared.
 
 Lane health
 -----------
@@ -191,6 +249,22 @@ offset name            access reset fields
 LANE_STATUS and WATERMARK_LOW show the sequencer's current values. The accept
 counter is 32 bits and wraps, and follows the counter rules above.
 
+Each lane *l* also has two event counters at 0x0700 + 8 × *l*.
+
+====== ================== ====== ===== ==============================================
+offset name               access reset fields
+====== ================== ====== ===== ==============================================
+0x0    LANE_TIMEOUT_COUNT RO     0     times the sequencer declared the lane dead
+0x4    LANE_REJOIN_COUNT  RO     0     times the lane became live again
+====== ================== ====== ===== ==============================================
+
+The timeout count grows by one for every death through either timeout counter
+of the sequencer. Clearing the lane's LANE_ENABLE bit takes the lane down
+without a timeout count. The rejoin count grows by one every time a lane that
+is not live rejoins, which includes the first rejoin after its LANE_ENABLE bit
+is set again. Both counters are 32 bits, wrap, and follow the counter rules
+above.
+
 Requests that meet
 ------------------
 
@@ -208,6 +282,8 @@ a second session doorbell                           never pending, each write le
 a counter clear and a pulse in one cycle            the pulse counts after the clear, so the
                                                     counter reads 1
 a counter read and a pulse in one cycle             the read returns the value before the pulse
+a live word read sampled in the cycle a commit      the read returns the entry before the
+writes the live entry                               commit
 a settings write while the sequencer runs           the new value applies from the cycle after
                                                     the apply cycle
 =================================================== ===========================================

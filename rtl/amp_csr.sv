@@ -36,6 +36,10 @@ module amp_csr
     output instr_t                                shadow_rd_instrument,
     output logic           [                 3:0] shadow_rd_field,
     input  logic           [                31:0] shadow_rd_data,
+    output logic                                  live_rd_en,
+    output instr_t                                live_rd_instrument,
+    output logic           [                 3:0] live_rd_field,
+    input  logic           [                31:0] live_rd_data,
     // admin commands toward the sequencer
     output logic                                  adm_valid,
     input  logic                                  adm_ready,
@@ -48,8 +52,11 @@ module amp_csr
     input  logic                                  late_rej_valid,
     input  logic                                  late_rej_ready,
     input  reason_e                               late_rej_reason,
+    input  logic           [        NumLanes-1:0] lane_timeout_pulse,
+    input  logic           [        NumLanes-1:0] lane_rejoin_pulse,
     // engine status
     input  book_count_t                           book_count,
+    input  wheel_status_t                         wheel_status,
     input  commit_status_e                        last_commit_status,
     input  instr_t                                last_commit_instrument,
     input  bucket_shift_t                         bucket_shift,
@@ -72,6 +79,8 @@ module amp_csr
   localparam addr_t AddrStatus = 16'h0010;
   localparam addr_t AddrLiveOrders = 16'h0014;
   localparam addr_t AddrEgressStatus = 16'h0018;
+  localparam addr_t AddrWheelStatus = 16'h001C;
+  localparam addr_t AddrWheelHighWater = 16'h0020;
   localparam addr_t AddrHoldWindow = 16'h0100;
   localparam addr_t AddrSkewBound = 16'h0104;
   localparam addr_t AddrLaneTimeout = 16'h0108;
@@ -80,6 +89,7 @@ module amp_csr
   localparam addr_t AddrInstrSelect = 16'h0200;
   localparam addr_t AddrCommitStatus = 16'h0204;
   localparam addr_t AddrShadowBase = 16'h0220;  // words 0 to 8
+  localparam addr_t AddrLiveBase = 16'h0260;  // words 0 to 7
   localparam addr_t AddrAdminCommand = 16'h0300;
   localparam addr_t AddrAdminTarget = 16'h0304;
   localparam addr_t AddrAdminArgument = 16'h0308;
@@ -90,15 +100,32 @@ module amp_csr
   localparam addr_t AddrSessionData = 16'h0408;
   localparam addr_t AddrSessionDoorbell = 16'h040C;
   localparam addr_t AddrCounterClear = 16'h0500;
-  localparam addr_t AddrEventCountLow = 16'h0510;
-  localparam addr_t AddrEventCountHigh = 16'h0514;
-  localparam addr_t AddrFillCountLow = 16'h0518;
-  localparam addr_t AddrFillCountHigh = 16'h051C;
+  localparam addr_t AddrWideCountBase = 16'h0510;  // low and high word per counter
   localparam addr_t AddrLaneHealthBase = 16'h0600;  // 16 bytes per lane
+  localparam addr_t AddrLaneEventBase = 16'h0700;  // 8 bytes per lane
   localparam addr_t AddrRejectCountBase = 16'h0800;  // one word per reason code
 
   localparam int unsigned ShadowWords = 8;  // words 0 to 7 live in the instrument control
   localparam int unsigned StateWord = 8;
+  localparam int unsigned LiveWords = 8;
+
+  // 64-bit counters in register order
+  localparam int unsigned WideEvent = 0;
+  localparam int unsigned WideFill = 1;
+  localparam int unsigned WideMassCancel = 2;
+  localparam int unsigned WideDeferred = 3;
+  localparam int unsigned WideFired = 4;
+  localparam int unsigned WideFireLate = 5;
+  localparam int unsigned WideStpCancel = 6;
+  localparam int unsigned WideCounters = 7;
+  localparam int unsigned WideSlots = 2 ** $clog2(WideCounters);
+
+  // 32-bit lane counters
+  localparam int unsigned LaneAccept = 0;
+  localparam int unsigned LaneTimeout = 1;
+  localparam int unsigned LaneRejoin = 2;
+  localparam int unsigned LaneCounters = 3;
+
   localparam word_t IdValue = 32'h414D_5048;
   localparam word_t VersionValue = 32'h0001_0000;
   localparam word_t ConfigValue = {11'd0, 5'(HandleWidth), 8'(NumInstruments), 8'(NumLanes)};
@@ -134,9 +161,11 @@ module amp_csr
   logic                                read_error;
   word_t                               read_value;
   logic                                read_from_shadow;
+  logic                                read_from_live;
   word_t                               read_value_q;
   logic                                read_error_q;
   logic                                read_from_shadow_q;
+  logic                                read_from_live_q;
   logic          [                1:0] bresp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,8 +235,7 @@ module amp_csr
   session_t session_index_q;
   logic session_enable_q;
   account_t session_account_q;
-  word_t event_high_q;  // high words latched by a low-word read
-  word_t fill_high_q;
+  word_t wide_high_q[WideCounters];  // high words latched by a low-word read
   word_t watermark_high_q[NumLanes];
 
   assign seq_cfg.hold_window          = hold_window_q;
@@ -450,64 +478,116 @@ module amp_csr
   // COUNTERS
   // ---------------------------------------------------------------------------
   logic [CounterWidth-1:0] reject_count[NumReasonCounters];
-  logic [            63:0] event_count;
-  logic [            63:0] fill_count;
-  logic [            31:0] accept_count[         NumLanes];
+  logic [WideCounters-1:0] wide_pulse;
+  logic [            63:0] wide_count  [     WideCounters];
+  logic [    NumLanes-1:0] lane_pulse  [     LaneCounters];
+  logic [            31:0] lane_count  [     LaneCounters] [NumLanes];
 
   assign counter_clear = write_commit && write_target == WrCounterClear && wr_data_q[0];
 
+  assign wide_pulse[WideEvent] = book_count.event_done;
+  assign wide_pulse[WideFill] = book_count.fill;
+  assign wide_pulse[WideMassCancel] = book_count.mass_cancel;
+  assign wide_pulse[WideDeferred] = book_count.deferred;
+  assign wide_pulse[WideFired] = book_count.fired;
+  assign wide_pulse[WideFireLate] = book_count.fire_late;
+  assign wide_pulse[WideStpCancel] = book_count.stp_cancel;
+
+  assign lane_pulse[LaneAccept] = lane_accept_pulse;
+  assign lane_pulse[LaneTimeout] = lane_timeout_pulse;
+  assign lane_pulse[LaneRejoin] = lane_rejoin_pulse;
+
   amp_csr_counters #(
-      .CounterWidth(CounterWidth)
+      .CounterWidth(CounterWidth),
+      .WideCounters(WideCounters),
+      .LaneCounters(LaneCounters)
   ) u_counters (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (counter_clear),
-      .lane_accept_pulse (lane_accept_pulse),
       .lane_reject_pulse (lane_reject_pulse),
       .lane_reject_reason(lane_reject_reason),
       .late_reject_pulse (late_rej_valid && late_rej_ready),
       .late_reject_reason(late_rej_reason),
-      .book_count        (book_count),
+      .book_reject_pulse (book_count.reject),
+      .book_reject_reason(book_count.reason),
+      .wide_pulse        (wide_pulse),
+      .lane_pulse        (lane_pulse),
       .reject_count      (reject_count),
-      .event_count       (event_count),
-      .fill_count        (fill_count),
-      .accept_count      (accept_count)
+      .wide_count        (wide_count),
+      .lane_count        (lane_count)
   );
 
   // ---------------------------------------------------------------------------
   // READ SELECT
   // ---------------------------------------------------------------------------
   logic lane_region;
+  logic lane_event_region;
   logic reject_region;
   logic shadow_region;
+  logic live_region;
+  logic wide_region;
   lane_t read_lane;
+  lane_t read_event_lane;
   logic [3:0] read_shadow_word;
+  logic [3:0] read_live_word;
+  logic [$clog2(WideCounters)-1:0] read_wide;
+  word_t wide_low_word[WideSlots];
+  word_t wide_high_word[WideSlots];
 
   assign lane_region = rd_addr_q >= AddrLaneHealthBase &&
       rd_addr_q < AddrLaneHealthBase + addr_t'(16 * NumLanes);
+  assign lane_event_region = rd_addr_q >= AddrLaneEventBase &&
+      rd_addr_q < AddrLaneEventBase + addr_t'(8 * NumLanes);
   assign reject_region = rd_addr_q >= AddrRejectCountBase &&
       rd_addr_q < AddrRejectCountBase + addr_t'(4 * NumReasonCounters);
   assign shadow_region = rd_addr_q >= AddrShadowBase &&
       rd_addr_q < AddrShadowBase + addr_t'(4 * ShadowWords);
+  assign live_region = rd_addr_q >= AddrLiveBase &&
+      rd_addr_q < AddrLiveBase + addr_t'(4 * LiveWords);
+  assign wide_region = rd_addr_q >= AddrWideCountBase &&
+      rd_addr_q < AddrWideCountBase + addr_t'(8 * WideCounters);
   assign read_lane = lane_t'(rd_addr_q[AxilAddrWidth-1:4]);
+  assign read_event_lane = lane_t'(rd_addr_q[AxilAddrWidth-1:3]);
   assign read_shadow_word = 4'((rd_addr_q - AddrShadowBase) >> 2);
+  assign read_live_word = 4'((rd_addr_q - AddrLiveBase) >> 2);
+  assign read_wide = ($clog2(WideCounters))'((rd_addr_q - AddrWideCountBase) >> 3);
+
+  // The words are padded to a power of two, so the read index never passes the end.
+  for (genvar slot = 0; slot < WideSlots; slot++) begin : g_wide_word
+    if (slot < WideCounters) begin : g_counter
+      assign wide_low_word[slot]  = wide_count[slot][31:0];
+      assign wide_high_word[slot] = wide_high_q[slot];
+    end else begin : g_pad
+      assign wide_low_word[slot]  = '0;
+      assign wide_high_word[slot] = '0;
+    end
+  end
 
   always_comb begin
     read_value       = '0;
     read_error       = 1'b0;
     read_from_shadow = 1'b0;
+    read_from_live   = 1'b0;
     if (rd_addr_q[1:0] != 2'b00) begin
       read_error = 1'b1;
     end else if (shadow_region) begin
       read_from_shadow = 1'b1;
+    end else if (live_region) begin
+      read_from_live = 1'b1;
     end else if (lane_region) begin
       case (rd_addr_q[3:2])
         2'd0:
         read_value = word_t'({lane_health[read_lane].level, 7'd0, lane_health[read_lane].live});
         2'd1: read_value = lane_health[read_lane].watermark[31:0];
         2'd2: read_value = watermark_high_q[read_lane];
-        default: read_value = accept_count[read_lane];
+        default: read_value = lane_count[LaneAccept][read_lane];
       endcase
+    end else if (lane_event_region) begin
+      read_value = rd_addr_q[2] ? lane_count[LaneRejoin][read_event_lane]
+          : lane_count[LaneTimeout][read_event_lane];
+    end else if (wide_region) begin
+      read_value = rd_addr_q[2] ? wide_high_word[read_wide] : wide_low_word[read_wide];
     end else if (reject_region) begin
       read_value = word_t'(reject_count[rd_addr_q[$clog2(NumReasonCounters)+1:2]]);
     end else begin
@@ -518,6 +598,8 @@ module amp_csr
         AddrStatus: read_value = word_t'({cam_used, 3'd0, bucket_shift, 7'd0, init_done});
         AddrLiveOrders: read_value = word_t'(live_orders);
         AddrEgressStatus: read_value = word_t'({egress_md_level, 4'd0, egress_report_level});
+        AddrWheelStatus: read_value = word_t'(wheel_status.count);
+        AddrWheelHighWater: read_value = word_t'(wheel_status.high_water);
         AddrHoldWindow: read_value = word_t'(hold_window_q);
         AddrSkewBound: read_value = word_t'(skew_bound_q);
         AddrLaneTimeout: read_value = word_t'(lane_timeout_q);
@@ -549,39 +631,49 @@ module amp_csr
         AddrSessionData: read_value = word_t'({session_enable_q, session_account_q});
         AddrSessionDoorbell: read_value = '0;
         AddrCounterClear: read_value = '0;
-        AddrEventCountLow: read_value = event_count[31:0];
-        AddrEventCountHigh: read_value = event_high_q;
-        AddrFillCountLow: read_value = fill_count[31:0];
-        AddrFillCountHigh: read_value = fill_high_q;
         default: read_error = 1'b1;
       endcase
     end
   end
 
+  // TABLE READS
+  // The tables are read in the select cycle, together with every other register, so a commit
+  // that writes the live entry in that cycle is not seen.
   assign shadow_rd_en         = access_state == AccReadSelect && read_from_shadow && !read_error;
   assign shadow_rd_instrument = instr_select_q;
   assign shadow_rd_field      = read_shadow_word;
+  assign live_rd_en           = access_state == AccReadSelect && read_from_live && !read_error;
+  assign live_rd_instrument   = instr_select_q;
+  assign live_rd_field        = read_live_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_value_q       <= '0;
       read_error_q       <= 1'b0;
       read_from_shadow_q <= 1'b0;
+      read_from_live_q   <= 1'b0;
     end else if (access_state == AccReadSelect) begin
       read_value_q       <= read_value;
       read_error_q       <= read_error;
       read_from_shadow_q <= read_from_shadow;
+      read_from_live_q   <= read_from_live;
     end
   end
 
   // HIGH-WORD LATCHES
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_high_q <= '0;
-      fill_high_q  <= '0;
-    end else if (access_state == AccReadSelect) begin
-      if (rd_addr_q == AddrEventCountLow) event_high_q <= event_count[63:32];
-      if (rd_addr_q == AddrFillCountLow) fill_high_q <= fill_count[63:32];
+  for (genvar counter = 0; counter < WideCounters; counter++) begin : g_wide_latch
+    logic low_read;
+
+    assign low_read = access_state == AccReadSelect && wide_region && read_wide == ($clog2(
+        WideCounters
+    ))'(counter) && !rd_addr_q[2];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wide_high_q[counter] <= '0;
+      end else if (low_read) begin
+        wide_high_q[counter] <= wide_count[counter][63:32];
+      end
     end
   end
 
@@ -608,7 +700,9 @@ module amp_csr
       s_rdata <= '0;
       s_rresp <= RespOkay;
     end else if (access_state == AccReadData) begin
-      s_rdata <= read_from_shadow_q ? shadow_rd_data : read_value_q;
+      if (read_from_shadow_q) s_rdata <= shadow_rd_data;
+      else if (read_from_live_q) s_rdata <= live_rd_data;
+      else s_rdata <= read_value_q;
       s_rresp <= read_error_q ? RespSlaveError : RespOkay;
     end
   end

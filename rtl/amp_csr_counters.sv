@@ -1,24 +1,27 @@
-// Reject, event, fill and accepted-message counters of the register block.
+// Reject, 64-bit event and per-lane counters of the register block.
 module amp_csr_counters
   import amp_pkg::*;
 #(
-    parameter int unsigned CounterWidth = 32
+    parameter int unsigned CounterWidth = 32,
+    parameter int unsigned WideCounters = 7,
+    parameter int unsigned LaneCounters = 3
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           clear,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
     // pulses
-    input  logic        [    NumLanes-1:0] lane_accept_pulse,
-    input  logic        [    NumLanes-1:0] lane_reject_pulse,
-    input  reason_e                        lane_reject_reason[         NumLanes],
-    input  logic                           late_reject_pulse,
-    input  reason_e                        late_reject_reason,
-    input  book_count_t                    book_count,
+    input  logic    [    NumLanes-1:0] lane_reject_pulse,
+    input  reason_e                    lane_reject_reason[         NumLanes],
+    input  logic                       late_reject_pulse,
+    input  reason_e                    late_reject_reason,
+    input  logic                       book_reject_pulse,
+    input  reason_e                    book_reject_reason,
+    input  logic    [WideCounters-1:0] wide_pulse,
+    input  logic    [    NumLanes-1:0] lane_pulse        [     LaneCounters],
     // counter values
-    output logic        [CounterWidth-1:0] reject_count      [NumReasonCounters],
-    output logic        [            63:0] event_count,
-    output logic        [            63:0] fill_count,
-    output logic        [            31:0] accept_count      [         NumLanes]
+    output logic    [CounterWidth-1:0] reject_count      [NumReasonCounters],
+    output logic    [            63:0] wide_count        [     WideCounters],
+    output logic    [            31:0] lane_count        [     LaneCounters][NumLanes]
 );
 
   localparam int unsigned NumSources = NumLanes + 2;  // lanes, late queue, engine
@@ -29,26 +32,25 @@ module amp_csr_counters
   // ---------------------------------------------------------------------------
   // STAGE 1: REGISTER THE PULSES
   // ---------------------------------------------------------------------------
-  logic    [NumSources-1:0] source_valid_s1;
-  reason_e                  source_reason_s1[NumSources];
-  logic                     clear_s1;
-  logic                     event_s1;
-  logic                     fill_s1;
-  logic    [  NumLanes-1:0] accept_s1;
+  logic    [  NumSources-1:0] source_valid_s1;
+  reason_e                    source_reason_s1[  NumSources];
+  logic                       clear_s1;
+  logic    [WideCounters-1:0] wide_s1;
+  logic    [    NumLanes-1:0] lane_s1         [LaneCounters];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       source_valid_s1 <= '0;
       clear_s1        <= 1'b0;
-      event_s1        <= 1'b0;
-      fill_s1         <= 1'b0;
-      accept_s1       <= '0;
+      wide_s1         <= '0;
+      for (int counter = 0; counter < LaneCounters; counter++) lane_s1[counter] <= '0;
     end else begin
-      source_valid_s1 <= {book_count.reject, late_reject_pulse, lane_reject_pulse};
+      source_valid_s1 <= {book_reject_pulse, late_reject_pulse, lane_reject_pulse};
       clear_s1        <= clear;
-      event_s1        <= book_count.event_done;
-      fill_s1         <= book_count.fill;
-      accept_s1       <= lane_accept_pulse;
+      wide_s1         <= wide_pulse;
+      for (int counter = 0; counter < LaneCounters; counter++) begin
+        lane_s1[counter] <= lane_pulse[counter];
+      end
     end
   end
 
@@ -57,18 +59,17 @@ module amp_csr_counters
       source_reason_s1[lane] <= lane_reject_reason[lane];
     end
     source_reason_s1[NumLanes]   <= late_reject_reason;
-    source_reason_s1[NumLanes+1] <= book_count.reason;
+    source_reason_s1[NumLanes+1] <= book_reject_reason;
   end
 
   // ---------------------------------------------------------------------------
   // STAGE 2: INCREMENT PER REASON
   // ---------------------------------------------------------------------------
   // Up to one reject per source arrives each cycle, and several may share a reason.
-  increment_t                increment_s2[NumReasonCounters];
-  logic                      clear_s2;
-  logic                      event_s2;
-  logic                      fill_s2;
-  logic       [NumLanes-1:0] accept_s2;
+  increment_t                    increment_s2[NumReasonCounters];
+  logic                          clear_s2;
+  logic       [WideCounters-1:0] wide_s2;
+  logic       [    NumLanes-1:0] lane_s2     [     LaneCounters];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,15 +90,15 @@ module amp_csr_counters
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_s2  <= 1'b0;
-      event_s2  <= 1'b0;
-      fill_s2   <= 1'b0;
-      accept_s2 <= '0;
+      clear_s2 <= 1'b0;
+      wide_s2  <= '0;
+      for (int counter = 0; counter < LaneCounters; counter++) lane_s2[counter] <= '0;
     end else begin
-      clear_s2  <= clear_s1;
-      event_s2  <= event_s1;
-      fill_s2   <= fill_s1;
-      accept_s2 <= accept_s1;
+      clear_s2 <= clear_s1;
+      wide_s2  <= wide_s1;
+      for (int counter = 0; counter < LaneCounters; counter++) begin
+        lane_s2[counter] <= lane_s1[counter];
+      end
     end
   end
 
@@ -122,27 +123,28 @@ module amp_csr_counters
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_count <= '0;
-      fill_count  <= '0;
-    end else if (clear_s2) begin
-      event_count <= 64'(event_s2);
-      fill_count  <= 64'(fill_s2);
-    end else begin
-      if (event_s2) event_count <= event_count + 1'b1;
-      if (fill_s2) fill_count <= fill_count + 1'b1;
+  for (genvar counter = 0; counter < WideCounters; counter++) begin : g_wide
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wide_count[counter] <= '0;
+      end else if (clear_s2) begin
+        wide_count[counter] <= 64'(wide_s2[counter]);
+      end else if (wide_s2[counter]) begin
+        wide_count[counter] <= wide_count[counter] + 1'b1;
+      end
     end
   end
 
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_accept
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        accept_count[lane] <= '0;
-      end else if (clear_s2) begin
-        accept_count[lane] <= 32'(accept_s2[lane]);
-      end else if (accept_s2[lane]) begin
-        accept_count[lane] <= accept_count[lane] + 1'b1;
+  for (genvar counter = 0; counter < LaneCounters; counter++) begin : g_lane_counter
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_count[counter][lane] <= '0;
+        end else if (clear_s2) begin
+          lane_count[counter][lane] <= 32'(lane_s2[counter][lane]);
+        end else if (lane_s2[counter][lane]) begin
+          lane_count[counter][lane] <= lane_count[counter][lane] + 1'b1;
+        end
       end
     end
   end

@@ -24,7 +24,9 @@ module amp_csr_sva
     input logic [  AxilDataWidth-1:0] s_rdata,
     input logic [                1:0] s_rresp,
     input logic                       session_wr_valid,
-    input logic                       shadow_wr_valid
+    input logic                       shadow_wr_valid,
+    input logic                       shadow_rd_en,
+    input logic                       live_rd_en
 );
 
   default clocking @(posedge clk);
@@ -115,6 +117,18 @@ module amp_csr_sva
   assert property (shadow_wr_valid |=> !shadow_wr_valid)
   else $error("shadow write longer than one cycle");
 
+  // ---------------------------------------------------------------------------
+  // TABLE READS
+  // ---------------------------------------------------------------------------
+  assert property (!(shadow_rd_en && live_rd_en))
+  else $error("shadow and live tables read together");
+
+  assert property (shadow_rd_en || live_rd_en |-> read_open)
+  else $error("table read outside a read access");
+
+  assert property (shadow_rd_en || live_rd_en |=> !shadow_rd_en && !live_rd_en)
+  else $error("table read longer than one cycle");
+
 endmodule
 
 bind amp_csr amp_csr_sva u_csr_sva (
@@ -139,6 +153,8 @@ bind amp_csr amp_csr_sva u_csr_sva (
     .s_rdata         (s_rdata),
     .s_rresp         (s_rresp),
     .session_wr_valid(session_wr.valid),
-    .shadow_wr_valid (shadow_wr.valid)
+    .shadow_wr_valid (shadow_wr.valid),
+    .shadow_rd_en    (shadow_rd_en),
+    .live_rd_en      (live_rd_en)
 );
 `endif

@@ -86,6 +86,10 @@ module amp_top
   instr_t                        csr_engine_shadow_rd_instrument;
   logic           [         3:0] csr_engine_shadow_rd_field;
   logic           [        31:0] engine_csr_shadow_rd_data;
+  logic                          csr_engine_live_rd_en;
+  instr_t                        csr_engine_live_rd_instrument;
+  logic           [         3:0] csr_engine_live_rd_field;
+  logic           [        31:0] engine_csr_live_rd_data;
   logic                          csr_seq_adm_valid;
   logic                          seq_csr_adm_ready;
   admin_cmd_t                    csr_seq_adm;
@@ -131,14 +135,16 @@ module amp_top
   end
 
   // SEQUENCER
-  logic          seq_engine_ev_valid;
-  logic          engine_seq_ev_ready;
-  event_t        seq_engine_ev;
-  logic          seq_pub_rej_valid;
-  logic          pub_seq_rej_ready;
-  lane_reject_t  seq_pub_rej;
-  lane_health_t  seq_csr_health          [NumLanes];
-  bucket_shift_t engine_seq_bucket_shift;
+  logic                         seq_engine_ev_valid;
+  logic                         engine_seq_ev_ready;
+  event_t                       seq_engine_ev;
+  logic                         seq_pub_rej_valid;
+  logic                         pub_seq_rej_ready;
+  lane_reject_t                 seq_pub_rej;
+  lane_health_t                 seq_csr_health          [NumLanes];
+  bucket_shift_t                engine_seq_bucket_shift;
+  logic          [NumLanes-1:0] seq_csr_timeout_pulse;
+  logic          [NumLanes-1:0] seq_csr_rejoin_pulse;
 
   amp_sequencer u_sequencer (
       .clk           (clk),
@@ -160,7 +166,9 @@ module amp_top
       .rej_valid     (seq_pub_rej_valid),
       .rej_ready     (pub_seq_rej_ready),
       .rej           (seq_pub_rej),
-      .health        (seq_csr_health)
+      .health        (seq_csr_health),
+      .timeout_pulse (seq_csr_timeout_pulse),
+      .rejoin_pulse  (seq_csr_rejoin_pulse)
   );
 
   // ENGINE
@@ -173,6 +181,9 @@ module amp_top
   book_count_t                   engine_csr_count;
   logic           [NumLanes-1:0] engine_csr_cam_used;
   count_t                        engine_csr_live_orders;
+  wheel_status_t                 engine_csr_wheel_status;
+
+  assign engine_csr_wheel_status = '0;  // wheel status from the engine
 
   amp_engine u_engine (
       .clk                   (clk),
@@ -188,6 +199,10 @@ module amp_top
       .shadow_rd_instrument  (csr_engine_shadow_rd_instrument),
       .shadow_rd_field       (csr_engine_shadow_rd_field),
       .shadow_rd_data        (engine_csr_shadow_rd_data),
+      .live_rd_en            (csr_engine_live_rd_en),
+      .live_rd_instrument    (csr_engine_live_rd_instrument),
+      .live_rd_field         (csr_engine_live_rd_field),
+      .live_rd_data          (engine_csr_live_rd_data),
       .last_commit_status    (engine_csr_commit_status),
       .last_commit_instrument(engine_csr_commit_instrument),
       .bucket_shift          (engine_seq_bucket_shift),
@@ -262,6 +277,10 @@ module amp_top
       .shadow_rd_instrument  (csr_engine_shadow_rd_instrument),
       .shadow_rd_field       (csr_engine_shadow_rd_field),
       .shadow_rd_data        (engine_csr_shadow_rd_data),
+      .live_rd_en            (csr_engine_live_rd_en),
+      .live_rd_instrument    (csr_engine_live_rd_instrument),
+      .live_rd_field         (csr_engine_live_rd_field),
+      .live_rd_data          (engine_csr_live_rd_data),
       .adm_valid             (csr_seq_adm_valid),
       .adm_ready             (seq_csr_adm_ready),
       .adm                   (csr_seq_adm),
@@ -272,7 +291,10 @@ module amp_top
       .late_rej_valid        (seq_pub_rej_valid),
       .late_rej_ready        (pub_seq_rej_ready),
       .late_rej_reason       (seq_pub_rej.reason),
+      .lane_timeout_pulse    (seq_csr_timeout_pulse),
+      .lane_rejoin_pulse     (seq_csr_rejoin_pulse),
       .book_count            (engine_csr_count),
+      .wheel_status          (engine_csr_wheel_status),
       .last_commit_status    (engine_csr_commit_status),
       .last_commit_instrument(engine_csr_commit_instrument),
       .bucket_shift          (engine_seq_bucket_shift),

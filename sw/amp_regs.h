@@ -8,6 +8,8 @@
 #define AMP_REG_STATUS                  0x0010u
 #define AMP_REG_LIVE_ORDERS             0x0014u
 #define AMP_REG_EGRESS_STATUS           0x0018u
+#define AMP_REG_WHEEL_STATUS            0x001Cu
+#define AMP_REG_WHEEL_HIGH_WATER        0x0020u
 
 #define AMP_ID_VALUE                    0x414D5048u
 #define AMP_VERSION_VALUE               0x00010000u
@@ -37,6 +39,8 @@
 #define AMP_EGRESS_MD_LEVEL_SHIFT       8u
 #define AMP_EGRESS_MD_LEVEL_MASK        0x00000F00u
 
+#define AMP_WHEEL_COUNT_MASK            0x0000FFFFu
+
 /* SEQUENCER SETTINGS */
 #define AMP_REG_HOLD_WINDOW             0x0100u
 #define AMP_REG_SKEW_BOUND              0x0104u
@@ -55,6 +59,8 @@
 #define AMP_REG_INSTR_SELECT            0x0200u
 #define AMP_REG_COMMIT_STATUS           0x0204u
 #define AMP_REG_SHADOW(word)            (0x0220u + 4u * (word))
+/* live entry of the selected instrument, packed like shadow words 0 to 7 */
+#define AMP_REG_LIVE(word)              (0x0260u + 4u * (word))
 
 #define AMP_SHADOW_TICK                 0u
 #define AMP_SHADOW_LOT                  1u
@@ -132,6 +138,16 @@
 #define AMP_REG_EVENT_COUNT_HIGH        0x0514u
 #define AMP_REG_FILL_COUNT_LOW          0x0518u
 #define AMP_REG_FILL_COUNT_HIGH         0x051Cu
+#define AMP_REG_MASS_CANCEL_COUNT_LOW   0x0520u
+#define AMP_REG_MASS_CANCEL_COUNT_HIGH  0x0524u
+#define AMP_REG_DEFERRED_COUNT_LOW      0x0528u
+#define AMP_REG_DEFERRED_COUNT_HIGH     0x052Cu
+#define AMP_REG_FIRED_COUNT_LOW         0x0530u
+#define AMP_REG_FIRED_COUNT_HIGH        0x0534u
+#define AMP_REG_FIRE_LATE_COUNT_LOW     0x0538u
+#define AMP_REG_FIRE_LATE_COUNT_HIGH    0x053Cu
+#define AMP_REG_STP_CANCEL_COUNT_LOW    0x0540u
+#define AMP_REG_STP_CANCEL_COUNT_HIGH   0x0544u
 #define AMP_REG_REJECT_COUNT(reason)    (0x0800u + 4u * (reason))
 #define AMP_REJECT_COUNTERS             64u
 
@@ -142,6 +158,8 @@
 #define AMP_REG_WATERMARK_LOW(lane)     (0x0604u + 0x10u * (lane))
 #define AMP_REG_WATERMARK_HIGH(lane)    (0x0608u + 0x10u * (lane))
 #define AMP_REG_ACCEPT_COUNT(lane)      (0x060Cu + 0x10u * (lane))
+#define AMP_REG_LANE_TIMEOUT_COUNT(lane) (0x0700u + 0x8u * (lane))
+#define AMP_REG_LANE_REJOIN_COUNT(lane)  (0x0704u + 0x8u * (lane))
 
 #define AMP_LANE_STATUS_LIVE_SHIFT      0u
 #define AMP_LANE_STATUS_LIVE_MASK       0x00000001u

@@ -19,6 +19,8 @@ module amp_csr_tb #(
   localparam logic [15:0] RegStatus = 16'h0010;
   localparam logic [15:0] RegLiveOrders = 16'h0014;
   localparam logic [15:0] RegEgressStatus = 16'h0018;
+  localparam logic [15:0] RegWheelStatus = 16'h001C;
+  localparam logic [15:0] RegWheelHighWater = 16'h0020;
   localparam logic [15:0] RegHoldWindow = 16'h0100;
   localparam logic [15:0] RegSkewBound = 16'h0104;
   localparam logic [15:0] RegLaneTimeout = 16'h0108;
@@ -27,6 +29,7 @@ module amp_csr_tb #(
   localparam logic [15:0] RegInstrSelect = 16'h0200;
   localparam logic [15:0] RegCommitStatus = 16'h0204;
   localparam logic [15:0] RegShadow = 16'h0220;
+  localparam logic [15:0] RegLive = 16'h0260;
   localparam logic [15:0] RegAdminCommand = 16'h0300;
   localparam logic [15:0] RegAdminTarget = 16'h0304;
   localparam logic [15:0] RegAdminArgument = 16'h0308;
@@ -41,8 +44,16 @@ module amp_csr_tb #(
   localparam logic [15:0] RegEventCountHigh = 16'h0514;
   localparam logic [15:0] RegFillCountLow = 16'h0518;
   localparam logic [15:0] RegFillCountHigh = 16'h051C;
+  localparam logic [15:0] RegStpCancelCountHigh = 16'h0544;
   localparam logic [15:0] RegLaneHealth = 16'h0600;
+  localparam logic [15:0] RegLaneEvents = 16'h0700;
   localparam logic [15:0] RegRejectCount = 16'h0800;
+
+  // 64-bit counters from EVENT_COUNT_LOW on, a low and a high word each: events, fills, mass
+  // cancels, deferred cancels, fired, fired late and self-trade cancels
+  localparam int unsigned WideCounters = 7;
+  // lane counters: accepted messages, timeouts and rejoins
+  localparam int unsigned LaneCounters = 3;
 
   // ---------------------------------------------------------------------------
   // CLOCK, RESET AND DUT
@@ -78,6 +89,10 @@ module amp_csr_tb #(
   instr_t                        shadow_rd_instrument;
   logic           [         3:0] shadow_rd_field;
   logic           [        31:0] shadow_rd_data;
+  logic                          live_rd_en;
+  instr_t                        live_rd_instrument;
+  logic           [         3:0] live_rd_field;
+  logic           [        31:0] live_rd_data;
   logic                          adm_valid;
   logic                          adm_ready;
   admin_cmd_t                    adm;
@@ -88,7 +103,10 @@ module amp_csr_tb #(
   logic                          late_rej_valid;
   logic                          late_rej_ready;
   reason_e                       late_rej_reason;
+  logic           [NumLanes-1:0] lane_timeout_pulse;
+  logic           [NumLanes-1:0] lane_rejoin_pulse;
   book_count_t                   book_count;
+  wheel_status_t                 wheel_status;
   commit_status_e                last_commit_status;
   instr_t                        last_commit_instrument;
   bucket_shift_t                 bucket_shift;
@@ -128,6 +146,10 @@ module amp_csr_tb #(
       .shadow_rd_instrument  (shadow_rd_instrument),
       .shadow_rd_field       (shadow_rd_field),
       .shadow_rd_data        (shadow_rd_data),
+      .live_rd_en            (live_rd_en),
+      .live_rd_instrument    (live_rd_instrument),
+      .live_rd_field         (live_rd_field),
+      .live_rd_data          (live_rd_data),
       .adm_valid             (adm_valid),
       .adm_ready             (adm_ready),
       .adm                   (adm),
@@ -138,7 +160,10 @@ module amp_csr_tb #(
       .late_rej_valid        (late_rej_valid),
       .late_rej_ready        (late_rej_ready),
       .late_rej_reason       (late_rej_reason),
+      .lane_timeout_pulse    (lane_timeout_pulse),
+      .lane_rejoin_pulse     (lane_rejoin_pulse),
       .book_count            (book_count),
+      .wheel_status          (wheel_status),
       .last_commit_status    (last_commit_status),
       .last_commit_instrument(last_commit_instrument),
       .bucket_shift          (bucket_shift),
@@ -299,6 +324,16 @@ module amp_csr_tb #(
     end
   end
 
+  // live table, whose words the status randomizer sets
+  logic [31:0] live_table[NumInstruments][8];
+
+  always @(posedge clk) begin
+    if (rst_n && live_rd_en) begin
+      if (live_rd_field > 4'd7) fail("live read of a word the table does not have");
+      live_rd_data <= live_table[live_rd_instrument][live_rd_field[2:0]];
+    end
+  end
+
   // admin commands and session writes seen by the units
   admin_cmd_t     admin_seen  [$];
   session_write_t session_seen[$];
@@ -315,17 +350,15 @@ module amp_csr_tb #(
   // ---------------------------------------------------------------------------
   typedef enum int {
     CounterReject,
-    CounterEvent,
-    CounterFill,
-    CounterAccept
+    CounterWide,
+    CounterLane  // index is counter * NumLanes + lane
   } counter_kind_e;
 
   typedef struct {
     int unsigned cycle;
     int unsigned reject[NumReasonCounters];
-    bit          event_done;
-    bit          fill;
-    bit          accept[NumLanes];
+    bit          wide[WideCounters];
+    bit          lane[LaneCounters][NumLanes];
   } pulse_entry_t;
 
   pulse_entry_t counter_log [$];
@@ -340,9 +373,8 @@ module amp_csr_tb #(
       if (counter_log[i].cycle >= start && counter_log[i].cycle <= last_cycle) begin
         case (kind)
           CounterReject: total += counter_log[i].reject[index];
-          CounterEvent:  total += counter_log[i].event_done;
-          CounterFill:   total += counter_log[i].fill;
-          default:       total += counter_log[i].accept[index];
+          CounterWide:   total += counter_log[i].wide[index];
+          default:       total += counter_log[i].lane[index/NumLanes][index%NumLanes];
         endcase
       end
     end
@@ -358,8 +390,8 @@ module amp_csr_tb #(
     return total[31:0];
   endfunction
 
-  function automatic logic [63:0] counter_value64(counter_kind_e kind);
-    return counter_total(kind, 0, last_read_handshake - 2);
+  function automatic logic [63:0] counter_value64(int unsigned index);
+    return counter_total(CounterWide, index, last_read_handshake - 2);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -369,8 +401,7 @@ module amp_csr_tb #(
   logic [31:0] model_shadow[NumInstruments][8];
   admin_cmd_t admin_expected[$];
   session_write_t session_expected[$];
-  logic [31:0] event_high_latch;
-  logic [31:0] fill_high_latch;
+  logic [31:0] wide_high_latch[WideCounters];
   logic [31:0] watermark_high_latch[NumLanes];
   int unsigned admin_level_model;
 
@@ -393,8 +424,7 @@ module amp_csr_tb #(
     session_expected.delete();
     admin_seen.delete();
     session_seen.delete();
-    event_high_latch = '0;
-    fill_high_latch  = '0;
+    foreach (wide_high_latch[counter]) wide_high_latch[counter] = '0;
     foreach (watermark_high_latch[lane]) watermark_high_latch[lane] = '0;
     counter_log.delete();
     clear_cycles.delete();
@@ -454,8 +484,24 @@ module amp_csr_tb #(
           return lane_health[lane].watermark[31:0];
         end
         2'd2: return watermark_high_latch[lane];
-        default: return counter_value(CounterAccept, lane);
+        default: return counter_value(CounterLane, lane);
       endcase
+    end
+    if (addr >= RegLaneEvents && addr < RegLaneEvents + 8 * NumLanes) begin
+      lane = (addr - RegLaneEvents) / 8;
+      return counter_value(CounterLane, (addr[2] ? 2 : 1) * NumLanes + lane);
+    end
+    if (addr >= RegEventCountLow && addr <= RegStpCancelCountHigh) begin
+      int unsigned counter = (addr - RegEventCountLow) / 8;
+      if (addr[2]) return wide_high_latch[counter];
+      begin
+        logic [63:0] value = counter_value64(counter);
+        wide_high_latch[counter] = value[63:32];
+        return value[31:0];
+      end
+    end
+    if (addr >= RegLive && addr < RegLive + 32) begin
+      return live_table[model_rw[RegInstrSelect]][(addr-RegLive)/4];
     end
     if (addr >= RegRejectCount && addr < RegRejectCount + 4 * NumReasonCounters) begin
       return counter_value(CounterReject, (addr - RegRejectCount) / 4);
@@ -467,24 +513,14 @@ module amp_csr_tb #(
       RegStatus: return {8'(cam_used), 3'd0, 5'(bucket_shift), 7'd0, 1'b1};
       RegLiveOrders: return 32'(live_orders);
       RegEgressStatus: return {20'd0, egress_md_level, 4'd0, egress_report_level};
+      RegWheelStatus: return 32'(wheel_status.count);
+      RegWheelHighWater: return 32'(wheel_status.high_water);
       RegCommitStatus: return {16'd0, 8'(last_commit_instrument), 8'(last_commit_status)};
       RegShadow + 32: return 32'(instr_state[model_rw[RegInstrSelect]]);
       RegAdminDoorbell, RegSessionDoorbell, RegCounterClear: return '0;
       RegAdminQueue: begin
         return {23'd0, admin_level_model == AdminQueueDepth, 8'(admin_level_model)};
       end
-      RegEventCountLow: begin
-        logic [63:0] value = counter_value64(CounterEvent);
-        event_high_latch = value[63:32];
-        return value[31:0];
-      end
-      RegEventCountHigh: return event_high_latch;
-      RegFillCountLow: begin
-        logic [63:0] value = counter_value64(CounterFill);
-        fill_high_latch = value[63:32];
-        return value[31:0];
-      end
-      RegFillCountHigh: return fill_high_latch;
       default: begin
         error = 1'b1;
         return '0;
@@ -507,39 +543,55 @@ module amp_csr_tb #(
       lane_health[lane].watermark = {rand32(), rand32()};
     end
     foreach (instr_state[instrument]) instr_state[instrument] = trading_state_e'(rand32() % 3);
-    last_commit_status     = commit_status_e'(rand_range(0, 11));
-    last_commit_instrument = instr_t'(rand32());
-    bucket_shift           = bucket_shift_t'(rand_range(6, 20));
-    cam_used               = rand32();
-    live_orders            = count_t'(rand32());
-    egress_report_level    = rand_range(0, 8);
-    egress_md_level        = rand_range(0, 8);
+    last_commit_status      = commit_status_e'(rand_range(0, 11));
+    last_commit_instrument  = instr_t'(rand32());
+    bucket_shift            = bucket_shift_t'(rand_range(6, 20));
+    cam_used                = rand32();
+    live_orders             = count_t'(rand32());
+    egress_report_level     = rand_range(0, 8);
+    egress_md_level         = rand_range(0, 8);
+    wheel_status.count      = wheel_count_t'(rand32());
+    wheel_status.high_water = wheel_count_t'(rand32());
+    foreach (live_table[instrument, word]) live_table[instrument][word] = rand32();
   endtask
 
+  // Every pulse is driven in cycle force_cycle, to meet a clear in its apply cycle.
+  int unsigned force_cycle;
+
+  function automatic bit draw_pulse(bit forced);
+    return forced || (rand32() % 100) < pulse_percent;
+  endfunction
+
   always @(negedge clk) begin
-    lane_accept_pulse <= '0;
-    lane_reject_pulse <= '0;
-    late_rej_valid    <= 1'b0;
-    late_rej_ready    <= 1'b0;
-    book_count        <= '0;
-    if (pulses_on && rst_n) begin
+    lane_accept_pulse  <= '0;
+    lane_reject_pulse  <= '0;
+    lane_timeout_pulse <= '0;
+    lane_rejoin_pulse  <= '0;
+    late_rej_valid     <= 1'b0;
+    late_rej_ready     <= 1'b0;
+    book_count         <= '0;
+    if ((pulses_on || current_cycle() == force_cycle) && rst_n) begin
+      automatic bit forced = current_cycle() == force_cycle;
       pulse_entry_t entry;
       entry.cycle = current_cycle();
       foreach (entry.reject[reason]) entry.reject[reason] = 0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         automatic reason_e reason = reason_e'(rand32() % pulse_reason_limit);
-        automatic bit reject = (rand32() % 100) < pulse_percent;
-        automatic bit accept = (rand32() % 100) < pulse_percent;
+        automatic bit reject = draw_pulse(forced);
         lane_reject_pulse[lane]  <= reject;
         lane_reject_reason[lane] <= reason;
-        lane_accept_pulse[lane]  <= accept;
-        entry.accept[lane] = accept;
         if (reject && reason < NumReasonCounters) entry.reject[reason]++;
+        for (int counter = 0; counter < LaneCounters; counter++) begin
+          entry.lane[counter][lane] = draw_pulse(forced);
+        end
+        lane_accept_pulse[lane]  <= entry.lane[0][lane];
+        lane_timeout_pulse[lane] <= entry.lane[1][lane];
+        lane_rejoin_pulse[lane]  <= entry.lane[2][lane];
       end
       begin
         automatic reason_e reason = reason_e'(rand32() % pulse_reason_limit);
-        automatic bit valid = (rand32() % 100) < pulse_percent;
-        automatic bit ready = (rand32() % 2) == 0;
+        automatic bit valid = draw_pulse(forced);
+        automatic bit ready = forced || (rand32() % 2) == 0;
         late_rej_valid  <= valid;
         late_rej_ready  <= ready;
         late_rej_reason <= reason;
@@ -547,13 +599,17 @@ module amp_csr_tb #(
       end
       begin
         book_count_t count;
-        count.event_done = (rand32() % 100) < pulse_percent;
-        count.fill       = (rand32() % 100) < pulse_percent;
-        count.reject     = (rand32() % 100) < pulse_percent;
-        count.reason     = reason_e'(rand32() % pulse_reason_limit);
+        foreach (entry.wide[counter]) entry.wide[counter] = draw_pulse(forced);
+        count.event_done  = entry.wide[0];
+        count.fill        = entry.wide[1];
+        count.mass_cancel = entry.wide[2];
+        count.deferred    = entry.wide[3];
+        count.fired       = entry.wide[4];
+        count.fire_late   = entry.wide[5];
+        count.stp_cancel  = entry.wide[6];
+        count.reject      = draw_pulse(forced);
+        count.reason      = reason_e'(rand32() % pulse_reason_limit);
         book_count <= count;
-        entry.event_done = count.event_done;
-        entry.fill       = count.fill;
         if (count.reject && count.reason < NumReasonCounters) entry.reject[count.reason]++;
       end
       counter_log.push_back(entry);
@@ -573,6 +629,8 @@ module amp_csr_tb #(
       RegStatus,
       RegLiveOrders,
       RegEgressStatus,
+      RegWheelStatus,
+      RegWheelHighWater,
       RegHoldWindow,
       RegSkewBound,
       RegLaneTimeout,
@@ -589,13 +647,16 @@ module amp_csr_tb #(
       RegSessionIndex,
       RegSessionData,
       RegSessionDoorbell,
-      RegCounterClear,
-      RegEventCountLow,
-      RegEventCountHigh,
-      RegFillCountLow,
-      RegFillCountHigh
+      RegCounterClear
     };
+    for (int word = 0; word < 2 * WideCounters; word++) begin
+      register_list.push_back(RegEventCountLow + 16'(4 * word));
+    end
     for (int word = 0; word <= 8; word++) register_list.push_back(RegShadow + 16'(4 * word));
+    for (int word = 0; word < 8; word++) register_list.push_back(RegLive + 16'(4 * word));
+    for (int word = 0; word < 2 * NumLanes; word++) begin
+      register_list.push_back(RegLaneEvents + 16'(4 * word));
+    end
     for (int lane = 0; lane < NumLanes; lane++) begin
       for (int word = 0; word < 4; word++) begin
         register_list.push_back(RegLaneHealth + 16'(16 * lane + 4 * word));
@@ -718,28 +779,32 @@ module amp_csr_tb #(
     // unmapped and unaligned addresses
     unmapped = {
       16'h000C,
-      16'h001C,
-      16'h0020,
+      16'h0024,
       16'h0114,
       16'h01FC,
       16'h0208,
       16'h021C,
       16'h0244,
+      16'h025C,
+      16'h0280,
       16'h0314,
       16'h0410,
       16'h0504,
       16'h050C,
-      16'h0520,
-      16'h0700,
+      16'h0548,
+      16'h06FC,
       16'h07FC,
       16'h0900,
       16'h1000,
       16'hFFFC,
       16'h0002,
       16'h0101,
-      16'h0603
+      16'h0262,
+      16'h0603,
+      16'h0705
     };
     unmapped.push_back(RegLaneHealth + 16'(16 * NumLanes));
+    unmapped.push_back(RegLaneEvents + 16'(8 * NumLanes));
     foreach (unmapped[i]) begin
       expect_read(unmapped[i]);
       expect_write(unmapped[i], rand32(), SlaveError);
@@ -766,6 +831,7 @@ module amp_csr_tb #(
     for (int instrument = 0; instrument < NumInstruments; instrument++) begin
       expect_write(RegInstrSelect, instrument, Okay);
       expect_read(RegShadow + 32);
+      for (int word = 0; word < 8; word++) expect_read(RegLive + 16'(4 * word));
       if (instrument % 8 == 0) begin
         for (int word = 0; word < 8; word++) begin
           expect_write(RegShadow + 16'(4 * word), rand32() & ((word == 7) ? 32'h12 : '1), Okay);
@@ -878,6 +944,26 @@ module amp_csr_tb #(
     write_skew_on = 1'b1;
   endtask
 
+  task automatic clear_with_pulses();
+    logic [1:0] resp;
+    fork
+      axi_write(RegCounterClear, 32'd1, 4'hF, resp);
+      begin
+        wait (s_awvalid && s_awready);
+        @(negedge clk);
+        force_cycle = current_cycle() + 1;
+      end
+    join
+    if (resp !== Okay) fail("counter clear refused");
+    clear_cycles.push_back(last_write_handshake + 1);
+    if (force_cycle != last_write_handshake + 1) fail("pulses missed the apply cycle");
+    repeat (4) @(negedge clk);
+    foreach (counter_log[i]) begin
+      if (counter_log[i].cycle == force_cycle) return;
+    end
+    fail("no pulses in the apply cycle");
+  endtask
+
   task automatic test_counters();
     pulse_percent      = 30;
     pulse_reason_limit = 12;
@@ -887,10 +973,11 @@ module amp_csr_tb #(
     // reads while the counters move check the two-cycle cutoff
     repeat (40) expect_read(RegRejectCount + 16'(4 * rand_range(0, pulse_reason_limit - 1)));
     repeat (10) begin
-      expect_read(RegEventCountLow);
-      expect_read(RegEventCountHigh);
-      expect_read(RegFillCountLow);
+      int unsigned counter = rand_range(0, WideCounters - 1);
+      expect_read(RegEventCountLow + 16'(8 * counter));
+      expect_read(RegEventCountLow + 16'(8 * counter + 4));
       expect_read(RegLaneHealth + 16'(16 * rand_range(0, NumLanes - 1) + 12));
+      expect_read(RegLaneEvents + 16'(4 * rand_range(0, 2 * NumLanes - 1)));
     end
 
     // clears in the middle of traffic
@@ -901,8 +988,16 @@ module amp_csr_tb #(
       clear_cycles.push_back(last_write_handshake + 1);
       repeat (rand_range(0, 30)) @(negedge clk);
       repeat (5) expect_read(RegRejectCount + 16'(4 * rand_range(0, pulse_reason_limit - 1)));
-      expect_read(RegEventCountLow);
+      expect_read(RegEventCountLow + 16'(8 * rand_range(0, WideCounters - 1)));
+      expect_read(RegLaneEvents + 16'(4 * rand_range(0, 2 * NumLanes - 1)));
     end
+
+    // a clear with every pulse in its apply cycle leaves each counter at its pulses of that cycle
+    pulses_on = 1'b0;
+    repeat (6) @(negedge clk);
+    clear_with_pulses();
+    read_all();
+    pulses_on          = 1'b1;
 
     // every reason at once, then everything at rest
     pulse_reason_limit = 256;
@@ -1052,6 +1147,7 @@ module amp_csr_tb #(
     adm_ready            = 1'b0;
     last_read_handshake  = 0;
     last_write_handshake = 0;
+    force_cycle          = 0;
     build_register_list();
     randomize_status();
     reset_block(1'b1);
