@@ -6,10 +6,12 @@ localparam logic [AxilAddrWidth-1:0] RegLiveOrders = 16'h0014;
 localparam logic [AxilAddrWidth-1:0] RegHoldWindow = 16'h0100;
 localparam logic [AxilAddrWidth-1:0] RegSkewBound = 16'h0104;
 localparam logic [AxilAddrWidth-1:0] RegLaneTimeout = 16'h0108;
+localparam logic [AxilAddrWidth-1:0] RegLaneEnable = 16'h0110;
 localparam logic [AxilAddrWidth-1:0] RegInstrSelect = 16'h0200;
 localparam logic [AxilAddrWidth-1:0] RegCommitStatus = 16'h0204;
 localparam logic [AxilAddrWidth-1:0] RegShadowBase = 16'h0220;
 localparam logic [AxilAddrWidth-1:0] RegShadowState = 16'h0240;
+localparam logic [AxilAddrWidth-1:0] RegLiveBase = 16'h0260;
 localparam logic [AxilAddrWidth-1:0] RegAdminCommand = 16'h0300;
 localparam logic [AxilAddrWidth-1:0] RegAdminTarget = 16'h0304;
 localparam logic [AxilAddrWidth-1:0] RegAdminArgument = 16'h0308;
@@ -19,10 +21,12 @@ localparam logic [AxilAddrWidth-1:0] RegSessionLane = 16'h0400;
 localparam logic [AxilAddrWidth-1:0] RegSessionIndex = 16'h0404;
 localparam logic [AxilAddrWidth-1:0] RegSessionData = 16'h0408;
 localparam logic [AxilAddrWidth-1:0] RegSessionDoorbell = 16'h040C;
+localparam logic [AxilAddrWidth-1:0] RegCounterClear = 16'h0500;
 localparam logic [AxilAddrWidth-1:0] RegFillCountLow = 16'h0518;
 localparam logic [AxilAddrWidth-1:0] RegFillCountHigh = 16'h051C;
 localparam logic [AxilAddrWidth-1:0] RegRejectCountBase = 16'h0800;
 localparam logic [AxilAddrWidth-1:0] RegLaneHealthBase = 16'h0600;
+localparam logic [AxilAddrWidth-1:0] RegLaneEventBase = 16'h0700;
 
 localparam logic [31:0] IdValue = 32'h414D_5048;
 localparam longint unsigned SkewBoundReset = 1_000_000;
@@ -30,6 +34,18 @@ localparam longint unsigned LaneTimeoutReset = 4000;
 
 function automatic logic [AxilAddrWidth-1:0] shadow_register(int word);
   return RegShadowBase + AxilAddrWidth'(4 * word);
+endfunction
+
+function automatic logic [AxilAddrWidth-1:0] live_register(int word);
+  return RegLiveBase + AxilAddrWidth'(4 * word);
+endfunction
+
+function automatic logic [AxilAddrWidth-1:0] lane_timeout_register(int lane);
+  return RegLaneEventBase + AxilAddrWidth'(8 * lane);
+endfunction
+
+function automatic logic [AxilAddrWidth-1:0] lane_rejoin_register(int lane);
+  return RegLaneEventBase + AxilAddrWidth'(8 * lane + 4);
 endfunction
 
 function automatic logic [31:0] shadow_modes(instr_cfg_t cfg);

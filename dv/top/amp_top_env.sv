@@ -792,6 +792,7 @@ package amp_top_env_pkg;
     // TESTS
     // -------------------------------------------------------------------------
     `include "amp_top_tests.svh"
+    `include "amp_top_csr_tests.svh"
 
     // -------------------------------------------------------------------------
     // START
@@ -853,7 +854,8 @@ package amp_top_env_pkg;
         report_consumer();
         md_consumer();
       join_none
-      run_test(test_name);
+      if (is_register_test(test_name)) run_register_test(test_name);
+      else run_test(test_name);
       finish_test();
     endtask
   endclass

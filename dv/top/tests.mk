@@ -130,3 +130,13 @@ TESTS += top_random_wide_pnr
 top_random_wide_pnr_TOP  := amp_top_tb
 top_random_wide_pnr_F    := dv/top/top_tb_pnr.f
 top_random_wide_pnr_ARGS := +seed=5 +test=random +wide
+
+TESTS += top_lane_counters
+top_lane_counters_TOP  := amp_top_tb
+top_lane_counters_F    := dv/top/top_tb.f
+top_lane_counters_ARGS := +seed=1 +test=lane_counters
+
+TESTS += top_live_instrument
+top_live_instrument_TOP  := amp_top_tb
+top_live_instrument_F    := dv/top/top_tb.f
+top_live_instrument_ARGS := +seed=1 +test=live_instrument
