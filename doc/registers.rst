@@ -211,8 +211,8 @@ publisher takes them from the sequencer. Reject counters are 32 bits and stop
 at 0xFFFFFFFF.
 
 The event counter counts every event that leaves the book stages, admin and
-time events included, and the fill counter every fill. The engine adds the
-cancel counters:
+time events included, and the fill counter every fill. Five more count the
+engine's cancels:
 
 * the mass cancel counter counts mass cancels whose walk over the book has
   finished;

@@ -37,7 +37,8 @@ Areas
    * - instrument control
      - ``instr_*`` (6)
      - every validation reason and boundary, the level index over random bands,
-       commit and bucket-shift statuses, admin events waiting for the book
+       commit and bucket-shift statuses, admin events waiting for the book, and
+       a live table read in the cycle of a commit
    * - directory
      - ``dir_*`` (6)
      - random traffic against a map, keys built to collide in both banks, the
@@ -56,12 +57,13 @@ Areas
      - ``pub_*``, ``csr_*`` (8)
      - byte layouts of both streams, the reject merge between events, numbering,
        every register's reset value and access, SLVERR cases, doorbells and
-       counters
+       counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (26)
+     - ``top_*`` (28)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
-       initialization, and the four measured targets
+       initialization, lane timeout and rejoin counts, the live instrument
+       words after commits, and the four measured targets
    * - proofs
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes
