@@ -191,8 +191,10 @@ released when both of these hold:
   candidate's timestamp;
 * ``tod`` has reached the candidate's timestamp plus the hold window.
 
-The hold window is a register, 64 ns to 16,384 ns. A candidate is released at
-most hold window plus 16 cycles after both conditions first hold. Because
+The hold window is a register, 64 ns to 16,384 ns. While the engine takes
+events, a candidate is released at most 16 cycles after both conditions first
+hold, so at most the hold window plus 16 cycles after the watermarks pass it.
+Because
 timestamps of a lane strictly increase, no message of a live lane can later
 sort ahead of a released one.
 
@@ -426,8 +428,9 @@ new quantity minus the filled quantity.
 Minimum resting time
 --------------------
 
-An order is eligible for cancel or replace when the event's timestamp minus the
-order's entry timestamp is at least the instrument's dwell. A cancel at exactly
+An order is eligible for cancel or replace when the instrument's MRT mode is
+off, or when the event's timestamp minus the order's entry timestamp is at
+least the instrument's dwell. A cancel at exactly
 the dwell is eligible. In reject mode an ineligible cancel or replace is
 rejected with MRT. In defer mode an ineligible cancel is deferred and an
 ineligible replace is rejected with MRT. MRT never blocks a fill, and
@@ -443,7 +446,9 @@ Deferred cancels
 
 A bucket is a timestamp shifted right by the bucket shift. A deferred cancel
 is due in bucket ``((entry_ts + dwell) + 2^shift - 1) >> shift``, the first
-bucket boundary at or after the moment the order becomes eligible. The
+bucket boundary at or after the moment the order becomes eligible under the
+dwell in force when the cancel was deferred. A later commit of another dwell
+does not move it. The
 deferral gives one DEFERRED report and marks the order, so that a later
 cancel or replace of it is rejected with CANCEL_PENDING. The timer wheel holds
 4,096 deferred cancels. A cancel that would need a 4,097th place is rejected
@@ -487,8 +492,8 @@ aggressor's remainder instead, and the resting order stays. STP applies to
 every crossing order, including a replace that re-enters and crosses. A FOK
 order first checks its fill with the same rule: a resting order that STP would
 cancel adds no volume, and a match that would cancel the aggressor ends the
-check there. A FOK that cannot fill completely in that check is killed and
-changes nothing. An STP cancel of a resting order costs at most as much as a
+check there. A FOK that cannot fill completely in that check is killed with
+reason FOK_KILL and changes nothing. An STP cancel of a resting order costs at most as much as a
 fill.
 
 Mass cancel, disconnect and purge
