@@ -396,6 +396,8 @@ package amp_ref_model_pkg;
     int unsigned     qty;
     int unsigned     filled;
     int              dir_slot;  // way index, or -1 - lane for the lane's overflow entry
+    bit              resting;
+    bit              cancel_pending;
 
     function int unsigned leaves();
       return qty - filled;
@@ -405,6 +407,21 @@ package amp_ref_model_pkg;
   class amp_level;
     amp_order orders[$];
   endclass
+
+  // Deferred cancel waiting in the timer wheel. A handle used again is a new object here, so
+  // the order named keeps the key that a late report gives.
+  class amp_deferral;
+    amp_order        order;
+    longint unsigned due;  // bucket
+    longint unsigned seq;  // the deferring event
+  endclass
+
+  typedef enum int {
+    STP_ACT_FILL,
+    STP_ACT_RESTING,
+    STP_ACT_AGGRESSOR,
+    STP_ACT_BOTH
+  } stp_action_e;
 
   typedef struct {
     instr_cfg_t     cfg;
@@ -437,6 +454,7 @@ package amp_ref_model_pkg;
     int rank_base;
     longint unsigned seq_next;
     longint unsigned last_released_ts;
+    bit lane_live[NumLanes];
 
     // engine state
     instr_entry_t live[NumInstruments];
@@ -453,9 +471,13 @@ package amp_ref_model_pkg;
     bit way_used[int];
     bit cam_used[NumLanes];
     int next_handle;
+    amp_deferral wheel[$];  // in deferral order
+    longint unsigned engine_ts;  // time of the previous event
+    bit loose_ts;  // the current event's time is only a lower bound
 
     // counters
     longint unsigned events_done;
+    longint unsigned time_events_done;
     longint unsigned fills_done;
     longint unsigned lane_accepts[NumLanes];
     longint unsigned lane_rejects[NumLanes];
@@ -478,6 +500,7 @@ package amp_ref_model_pkg;
         lane_queue[l].delete();
         lane_last_ts[l] = 0;
         watermark[l] = 0;
+        lane_live[l] = 1;
         cam_used[l] = 0;
         lane_accepts[l] = 0;
         lane_rejects[l] = 0;
@@ -504,8 +527,12 @@ package amp_ref_model_pkg;
       directory.delete();
       way_used.delete();
       next_handle = 0;
+      wheel.delete();
+      engine_ts = 0;
+      loose_ts = 0;
       events_done = 0;
-      fills_done  = 0;
+      time_events_done = 0;
+      fills_done = 0;
       reason_count.delete();
       reject_count.delete();
       last_commit_status = 0;
@@ -587,6 +614,11 @@ package amp_ref_model_pkg;
       lane_accepts[lane]++;
       lane_last_ts[lane] = ts;
       watermark[lane] = ts;
+      if (!lane_live[lane]) begin
+        if (ts > last_released_ts) lane_live[lane] = 1;
+        else if (kind != MSG_HEARTBEAT)
+          $error("model: late message of dead lane %0d is not modelled (ts %0d)", lane, ts);
+      end
       if (kind != MSG_HEARTBEAT) begin
         int session = int'(get_le(data, MsgOffSession, 2));
         result.msg.kind = msg_type_e'(kind);
@@ -677,7 +709,7 @@ package amp_ref_model_pkg;
         end
         if (!found) return;
         for (int l = 0; l < NumLanes; l++)
-        if (lane_queue[l].size() == 0 && watermark[l] < candidate_ts) return;
+        if (lane_live[l] && lane_queue[l].size() == 0 && watermark[l] < candidate_ts) return;
         for (int r = 0; r < NumLanes; r++) begin
           int l = (rank_base + r) % NumLanes;
           if (lane_queue[l].size() != 0 && lane_queue[l][0].ts == candidate_ts) group.push_back(l);
@@ -726,6 +758,45 @@ package amp_ref_model_pkg;
       engine_event(ev, 1);
     endfunction
 
+    // A lane declared dead leaves the watermark test. With cancel-on-disconnect its lane-down
+    // event goes out first, stamped like an admin event.
+    function void lane_dead(int lane, bit cancel);
+      lane_live[lane] = 0;
+      if (cancel) begin
+        event_t ev;
+        ev = '0;
+        ev.kind = EV_LANE_DOWN;
+        ev.seq = seq_t'(seq_next);
+        ev.ts = last_released_ts;
+        ev.lane = lane_t'(lane);
+        seq_next++;
+        released.push_back(ev);
+        engine_event(ev, 1);
+      end
+      pump();
+    endfunction
+
+    function void time_event(longint unsigned ts);
+      event_t ev;
+      ev = '0;
+      ev.kind = EV_TIME;
+      ev.ts = ts;
+      last_released_ts = ts;
+      time_events_done++;
+      engine_event(ev, 0);
+    endfunction
+
+    // The testbench offers the releasable point it sees. Only a point in a later bucket than
+    // the last release can give a time event, and it is stamped at its bucket's start, the
+    // lowest stamp the sequencer can give it. While the wheel is empty a time event changes
+    // nothing, so none is taken, which keeps admin stamps at their lowest bound.
+    function bit time_point(longint unsigned point);
+      if (wheel.size() == 0 || !all_released()) return 0;
+      if ((point >> bucket_shift) <= (last_released_ts >> bucket_shift)) return 0;
+      time_event((point >> bucket_shift) << bucket_shift);
+      return 1;
+    endfunction
+
     // -------------------------------------------------------------------------
     // ENGINE
     // -------------------------------------------------------------------------
@@ -741,6 +812,9 @@ package amp_ref_model_pkg;
             ev.msg.kind,
             ev.msg.coid
         );
+      if ((ev.ts >> bucket_shift) > (engine_ts >> bucket_shift)) fire_due(ev.ts >> bucket_shift);
+      engine_ts = ev.ts;
+      loose_ts  = ts_loose;
       case (ev.kind)
         EV_MESSAGE: begin
           case (ev.msg.kind)
@@ -752,8 +826,10 @@ package amp_ref_model_pkg;
           endcase
         end
         EV_ADMIN: do_admin(ev, ts_loose);
-        default:  ;
+        EV_LANE_DOWN: do_lane_down(ev);
+        default: ;
       endcase
+      loose_ts = 0;
     endfunction
 
     function int session_key(int lane, int session);
@@ -873,6 +949,7 @@ package amp_ref_model_pkg;
       entry.orders.push_back(order);
       occupied[2*order.instrument+order.side][order.level] = 1;
       orders[order.handle] = order;
+      order.resting = 1;
     endfunction
 
     function void unlink_order(amp_order order);
@@ -884,6 +961,7 @@ package amp_ref_model_pkg;
         end
       end
       if (entry.orders.size() == 0) occupied[2*order.instrument+order.side][order.level] = 0;
+      order.resting = 0;
     endfunction
 
     function void remove_order(amp_order order);
@@ -919,6 +997,7 @@ package amp_ref_model_pkg;
       rec.session = shortint'(ev.msg.session);
       rec.event_seq = ev.seq;
       rec.ts = ev.ts;
+      rec.ts_loose = loose_ts;
       rec.coid = ev.msg.coid;
       return rec;
     endfunction
@@ -942,6 +1021,7 @@ package amp_ref_model_pkg;
       rec.session = shortint'(order.session);
       rec.event_seq = ev.seq;
       rec.ts = ev.ts;
+      rec.ts_loose = loose_ts;
       rec.coid = order.coid;
       rec.price = order.price;
       rec.qty = order.qty;
@@ -987,64 +1067,118 @@ package amp_ref_model_pkg;
       return int'(offset / longint'(live[instrument].cfg.tick));
     endfunction
 
-    // volume that an aggressor up to limit_level could take
-    function longint unsigned crossing_volume(int instrument, int side, int limit_level);
+    // -------------------------------------------------------------------------
+    // SELF-TRADE PREVENTION
+    // -------------------------------------------------------------------------
+    // A resting order that MRT still protects is never cancelled by STP, so the aggressor
+    // gives way instead.
+    function stp_action_e stp_action(event_t ev, amp_order aggressor, amp_order resting);
+      stp_mode_e mode = live[aggressor.instrument].cfg.stp_mode;
+      bit eligible;
+      if (mode == STP_OFF || aggressor.account != resting.account) return STP_ACT_FILL;
+      eligible = !mrt_blocks(ev, resting);
+      case (mode)
+        STP_RESTING: return eligible ? STP_ACT_RESTING : STP_ACT_AGGRESSOR;
+        STP_BOTH: return eligible ? STP_ACT_BOTH : STP_ACT_AGGRESSOR;
+        default: return STP_ACT_AGGRESSOR;
+      endcase
+    endfunction
+
+    // Volume a FOK could take: resting orders that STP would cancel add none, and a match
+    // that would cancel the aggressor ends the count.
+    function longint unsigned fok_volume(event_t ev, amp_order aggressor, int limit_level);
       longint unsigned total = 0;
-      int other = 1 - side;
-      for (int l = 0; l < NumLevels; l++) begin
-        bit crosses = (side == SIDE_BUY) ? (l <= limit_level) : (l >= limit_level);
-        if (crosses && occupied[2*instrument+other][l])
-          total += level_aggregate(instrument, other, l);
+      int other = 1 - aggressor.side;
+      for (int step = 0; step < NumLevels; step++) begin
+        int l = (other == SIDE_SELL) ? step : NumLevels - 1 - step;
+        bit crosses = (aggressor.side == SIDE_BUY) ? (l <= limit_level) : (l >= limit_level);
+        amp_level entry;
+        if (!crosses) break;
+        if (!occupied[2*aggressor.instrument+other][l]) continue;
+        entry = level_of(aggressor.instrument, other, l);
+        foreach (entry.orders[i]) begin
+          case (stp_action(
+              ev, aggressor, entry.orders[i]
+          ))
+            STP_ACT_FILL: total += entry.orders[i].leaves();
+            STP_ACT_RESTING: ;
+            default: return total;
+          endcase
+        end
       end
       return total;
     endfunction
 
-    // Fill loop of an aggressor against the other side, best level first.
-    function void fill_loop(event_t ev, amp_order aggressor, int limit_level);
+    // -------------------------------------------------------------------------
+    // MATCHING
+    // -------------------------------------------------------------------------
+    // Fill loop of an aggressor against the other side, best level first. Returns 1 when
+    // STP stopped it, so that the caller cancels the remainder.
+    function bit fill_loop(event_t ev, amp_order aggressor, int limit_level);
       int instrument = aggressor.instrument;
       int other = 1 - aggressor.side;
       forever begin
         int best = best_level(instrument, other);
         amp_level entry;
-        if (aggressor.leaves() == 0 || best < 0) return;
-        if (aggressor.side == SIDE_BUY ? (best > limit_level) : (best < limit_level)) return;
+        bit touched = 0;
+        bit stopped = 0;
+        if (aggressor.leaves() == 0 || best < 0) return 0;
+        if (aggressor.side == SIDE_BUY ? (best > limit_level) : (best < limit_level)) return 0;
         entry = level_of(instrument, other, best);
-        while (aggressor.leaves() != 0 && entry.orders.size() != 0) begin
+        while (!stopped && aggressor.leaves() != 0 && entry.orders.size() != 0) begin
           amp_order resting = entry.orders[0];
-          int unsigned quantity = (aggressor.leaves() < resting.leaves()) ? aggressor.leaves() :
-              resting.leaves();
-          int price = resting.price;
-          rpt_rec_t rec;
-          md_rec_t trade = '{default: 0};
-          match_id++;
-          fills_done++;
-          aggressor.filled += quantity;
-          resting.filled += quantity;
-
-          rec = order_report(ev, aggressor, RPT_FILL, 0);
-          rec.price = price;
-          rec.qty = quantity;
-          rec.match_id = int'(match_id);
-          push_report(rec);
-          rec = order_report(ev, resting, RPT_FILL, 0);
-          rec.price = price;
-          rec.qty = quantity;
-          rec.match_id = int'(match_id);
-          push_report(rec);
-
-          trade.mtype = MD_TRADE;
-          trade.side = byte'(aggressor.side);
-          trade.instrument = byte'(instrument);
-          trade.event_seq = ev.seq;
-          trade.price = price;
-          trade.qty = quantity;
-          trade.count = int'(match_id);
-          push_md(trade);
-
-          if (resting.leaves() == 0) remove_order(resting);
+          stp_action_e action = stp_action(ev, aggressor, resting);
+          if (action == STP_ACT_FILL) fill(ev, aggressor, resting);
+          else if (action != STP_ACT_AGGRESSOR) cancel_order(ev, resting, RSN_STP);
+          touched = touched || action != STP_ACT_AGGRESSOR;
+          stopped = action == STP_ACT_AGGRESSOR || action == STP_ACT_BOTH;
         end
-        level_md(ev, instrument, other, best);
+        if (touched) level_md(ev, instrument, other, best);
+        if (stopped) return 1;
       end
+    endfunction
+
+    function void fill(event_t ev, amp_order aggressor, amp_order resting);
+      int unsigned quantity = (aggressor.leaves() < resting.leaves()) ? aggressor.leaves() :
+          resting.leaves();
+      int price = resting.price;
+      rpt_rec_t rec;
+      md_rec_t trade = '{default: 0};
+      match_id++;
+      fills_done++;
+      aggressor.filled += quantity;
+      resting.filled += quantity;
+
+      rec = order_report(ev, aggressor, RPT_FILL, 0);
+      rec.price = price;
+      rec.qty = quantity;
+      rec.match_id = int'(match_id);
+      push_report(rec);
+      rec = order_report(ev, resting, RPT_FILL, 0);
+      rec.price = price;
+      rec.qty = quantity;
+      rec.match_id = int'(match_id);
+      push_report(rec);
+
+      trade.mtype = MD_TRADE;
+      trade.side = byte'(aggressor.side);
+      trade.instrument = byte'(aggressor.instrument);
+      trade.event_seq = ev.seq;
+      trade.price = price;
+      trade.qty = quantity;
+      trade.count = int'(match_id);
+      push_md(trade);
+
+      if (resting.leaves() == 0) remove_order(resting);
+    endfunction
+
+    // CANCELLED of an order's open quantity; a resting order also leaves the book
+    function void cancel_order(event_t ev, amp_order order, int reason);
+      rpt_rec_t rec = order_report(ev, order, RPT_CANCELLED, reason);
+      rec.qty = order.leaves();
+      rec.leaves = 0;
+      if (order.resting) remove_order(order);
+      push_report(rec);
     endfunction
 
     function void do_new(event_t ev);
@@ -1054,7 +1188,7 @@ package amp_ref_model_pkg;
       int slot;
       amp_order order;
       int limit_level;
-      rpt_rec_t rec;
+      bit stopped;
 
       reason = order_checks(ev, is_market);
       if (reason == RSN_NONE && dir_find(ev.lane, ev.msg.session, ev.msg.coid) != null)
@@ -1088,37 +1222,29 @@ package amp_ref_model_pkg;
       order.level = limit_level;
       push_report(order_report(ev, order, RPT_ACK_NEW, 0));
 
-      if (ev.msg.order_type == ORD_FOK && crossing_volume(
-              instrument, order.side, limit_level
-          ) < order.qty) begin
-        rec = order_report(ev, order, RPT_CANCELLED, RSN_FOK_KILL);
-        rec.qty = order.qty;
-        rec.leaves = 0;
-        push_report(rec);
+      if (ev.msg.order_type == ORD_FOK && fok_volume(ev, order, limit_level) < order.qty) begin
+        cancel_order(ev, order, RSN_FOK_KILL);
         return;
       end
 
-      fill_loop(ev, order, limit_level);
+      stopped = fill_loop(ev, order, limit_level);
 
       if (order.leaves() == 0) return;
-      if (ev.msg.order_type == ORD_LIMIT) begin
+      if (stopped) cancel_order(ev, order, RSN_STP);
+      else if (ev.msg.order_type == ORD_LIMIT) begin
         dir_insert(order, slot);
         rest_order(order);
         level_md(ev, instrument, order.side, order.level);
-      end else begin
-        rec = order_report(
-            ev,
-            order,
-            RPT_CANCELLED,
-            (ev.msg.order_type == ORD_MARKET) ? RSN_MARKET_REMAIN :
+      end else
+        cancel_order(ev, order,
+                     (ev.msg.order_type == ORD_MARKET) ? RSN_MARKET_REMAIN :
                            (ev.msg.order_type == ORD_FOK) ? RSN_FOK_KILL : RSN_IOC_REMAINDER
         );
-        rec.qty = order.leaves();
-        rec.leaves = 0;
-        push_report(rec);
-      end
     endfunction
 
+    // -------------------------------------------------------------------------
+    // CANCEL, REPLACE AND THE TIMER WHEEL
+    // -------------------------------------------------------------------------
     function bit mrt_blocks(event_t ev, amp_order order);
       instr_cfg_t cfg = live[order.instrument].cfg;
       if (cfg.mrt_mode == MRT_OFF) return 0;
@@ -1130,8 +1256,79 @@ package amp_ref_model_pkg;
       order = dir_find(ev.lane, ev.msg.session, ev.msg.coid);
       if (order == null) return RSN_UNKNOWN_ID;
       if (order.instrument != ev.msg.instrument || order.side != ev.msg.side) return RSN_MISMATCH;
+      if (order.cancel_pending) return RSN_CANCEL_PENDING;
       if (mrt_blocks(ev, order)) return RSN_MRT;
       return RSN_NONE;
+    endfunction
+
+    function bit wheel_full();
+      return wheel.size() >= WheelEntries;
+    endfunction
+
+    // Park a cancel of an ineligible order until the first bucket boundary at or after the
+    // moment the order becomes eligible.
+    function void defer_cancel(event_t ev, amp_order order, int reason);
+      amp_deferral entry = new();
+      longint unsigned eligible_ts = order.entry_ts + longint'(live[order.instrument].cfg.dwell);
+      rpt_rec_t rec = order_report(ev, order, RPT_DEFERRED, reason);
+      entry.order = order;
+      entry.due   = (eligible_ts + (longint'(1) << bucket_shift) - 1) >> bucket_shift;
+      entry.seq   = ev.seq;
+      wheel.push_back(entry);
+      order.cancel_pending = 1;
+      rec.qty = order.leaves();
+      rec.leaves = 0;
+      push_report(rec);
+    endfunction
+
+    // Every deferred cancel due by bucket, oldest due bucket first and in deferral order
+    // within a bucket.
+    function void fire_due(longint unsigned bucket);
+      forever begin
+        longint unsigned due = 0;
+        bit found = 0;
+        amp_deferral ready[$];
+        foreach (wheel[i])
+        if (wheel[i].due <= bucket && (!found || wheel[i].due < due)) begin
+          due   = wheel[i].due;
+          found = 1;
+        end
+        if (!found) return;
+        for (int i = 0; i < wheel.size(); i++) begin
+          if (wheel[i].due == due) begin
+            ready.push_back(wheel[i]);
+            wheel.delete(i);
+            i--;
+          end
+        end
+        foreach (ready[i]) fire(ready[i]);
+      end
+    endfunction
+
+    function void fire(amp_deferral entry);
+      event_t ev = '0;
+      bit outer_loose = loose_ts;
+      ev.kind = EV_MESSAGE;
+      ev.seq = seq_t'(entry.seq);
+      ev.ts = entry.due << bucket_shift;
+      loose_ts = 0;
+      if (entry.order.resting) begin
+        entry.order.cancel_pending = 0;
+        cancel_order(ev, entry.order, RSN_DEFERRED);
+        level_md(ev, entry.order.instrument, entry.order.side, entry.order.level);
+      end else begin
+        rpt_rec_t rec = '{default: 0};
+        rec.rtype = RPT_DEFER_LATE;
+        rec.side = byte'(entry.order.side);
+        rec.instrument = byte'(entry.order.instrument);
+        rec.lane = byte'(entry.order.lane);
+        rec.session = shortint'(entry.order.session);
+        rec.event_seq = entry.seq;
+        rec.ts = ev.ts;
+        rec.coid = entry.order.coid;
+        push_report(rec);
+      end
+      loose_ts = outer_loose;
     endfunction
 
     function void do_cancel(event_t ev);
@@ -1140,6 +1337,13 @@ package amp_ref_model_pkg;
       rpt_rec_t rec;
       if (!is_open(ev.lane, ev.msg.session)) reason = RSN_SESSION_CLOSED;
       else reason = order_lookup(ev, order);
+      if (reason == RSN_MRT && live[order.instrument].cfg.mrt_mode == MRT_DEFER) begin
+        if (wheel_full()) reason = RSN_WHEEL_FULL;
+        else begin
+          defer_cancel(ev, order, 0);
+          return;
+        end
+      end
       if (reason != RSN_NONE) begin
         reject_event(ev, reason);
         return;
@@ -1158,6 +1362,8 @@ package amp_ref_model_pkg;
       rpt_rec_t rec;
       int old_level;
       int new_level;
+      bit stopped;
+      bit rests;
 
       reason = order_checks(ev, 0);
       if (reason == RSN_NONE) reason = order_lookup(ev, order);
@@ -1185,7 +1391,8 @@ package amp_ref_model_pkg;
         return;
       end
 
-      // anything else leaves the level and enters again at the tail
+      // anything else leaves the level and enters again at the tail, with the account the
+      // order was entered with
       old_level = order.level;
       new_level = price_level(order.instrument, ev.msg.price);
       unlink_order(order);
@@ -1196,21 +1403,127 @@ package amp_ref_model_pkg;
       order.entry_ts = ev.ts;
       order.entry_seq = ev.seq;
       push_report(order_report(ev, order, RPT_ACK_REPLACE, 0));
-      fill_loop(ev, order, new_level);
-      if (order.leaves() != 0) rest_order(order);
+      stopped = fill_loop(ev, order, new_level);
+      rests   = order.leaves() != 0 && !stopped;
+      if (stopped) cancel_order(ev, order, RSN_STP);
+      if (rests) rest_order(order);
       else dir_delete(order);
-      if (old_level != new_level || order.leaves() == 0)
-        level_md(ev, order.instrument, order.side, old_level);
-      if (order.leaves() != 0) level_md(ev, order.instrument, order.side, new_level);
+      if (old_level != new_level || !rests) level_md(ev, order.instrument, order.side, old_level);
+      if (rests) level_md(ev, order.instrument, order.side, new_level);
     endfunction
 
-    // Mass cancel is not part of this release's model beyond its session check.
+    // -------------------------------------------------------------------------
+    // WALKS
+    // -------------------------------------------------------------------------
+    // resting orders of one session in the order they entered the book
+    function void session_walk(int lane, int session, ref amp_order list[$]);
+      int handles[$];
+      foreach (orders[h])
+      if (orders[h].lane == lane && orders[h].session == session) handles.push_back(h);
+      handles.sort();
+      foreach (handles[i]) list.push_back(orders[handles[i]]);
+    endfunction
+
+    // levels of one side from the best price away, each from its oldest order
+    function void side_walk(int instrument, int side, ref amp_order list[$]);
+      for (int step = 0; step < NumLevels; step++) begin
+        int l = (side == SIDE_SELL) ? step : NumLevels - 1 - step;
+        amp_level entry;
+        if (!occupied[2*instrument+side][l]) continue;
+        entry = level_of(instrument, side, l);
+        foreach (entry.orders[i]) list.push_back(entry.orders[i]);
+      end
+    endfunction
+
+    function void purge_walk(int instrument, ref amp_order list[$]);
+      side_walk(instrument, SIDE_BUY, list);
+      side_walk(instrument, SIDE_SELL, list);
+    endfunction
+
+    function bit side_in_scope(int scope, int side);
+      return scope == SIDE_BOTH || scope == side;
+    endfunction
+
+    // Walk of a mass cancel: the session's list, or the instrument's levels when they hold
+    // fewer orders on the named sides than the session holds in all.
+    function void mass_walk(event_t ev, ref amp_order list[$]);
+      amp_order mine[$];
+      int instrument = ev.msg.instrument;
+      int scope = ev.msg.side;
+      int on_sides = 0;
+      session_walk(ev.lane, ev.msg.session, mine);
+      if (instrument != InstrAll) begin
+        foreach (orders[h])
+        if (orders[h].instrument == instrument && side_in_scope(scope, orders[h].side)) on_sides++;
+        if (on_sides < mine.size()) begin
+          if (side_in_scope(scope, SIDE_BUY)) side_walk(instrument, SIDE_BUY, list);
+          if (side_in_scope(scope, SIDE_SELL)) side_walk(instrument, SIDE_SELL, list);
+          return;
+        end
+      end
+      list = mine;
+    endfunction
+
     function void do_mass_cancel(event_t ev);
+      amp_order list[$];
+      int cancelled = 0;
+      int deferred = 0;
+      int kept = 0;
+      int skipped = 0;
+      rpt_rec_t summary;
       if (!is_open(ev.lane, ev.msg.session)) begin
         reject_event(ev, RSN_SESSION_CLOSED);
         return;
       end
-      $error("model: mass cancel of an open session is not modelled (seq %0d)", ev.seq);
+      mass_walk(ev, list);
+      foreach (list[i]) begin
+        amp_order order = list[i];
+        if (order.lane != ev.lane || order.session != ev.msg.session) continue;
+        if (ev.msg.instrument != InstrAll && order.instrument != ev.msg.instrument) continue;
+        if (!side_in_scope(ev.msg.side, order.side)) continue;
+        if (order.cancel_pending) skipped++;
+        else if (!mrt_blocks(ev, order)) begin
+          cancel_order(ev, order, RSN_MASS_CANCEL);
+          level_md(ev, order.instrument, order.side, order.level);
+          cancelled++;
+        end else if (live[order.instrument].cfg.mrt_mode == MRT_DEFER && !wheel_full()) begin
+          defer_cancel(ev, order, RSN_MASS_CANCEL);
+          deferred++;
+        end else kept++;
+      end
+      summary = event_report(ev, RPT_MASS_SUMMARY, RSN_MASS_CANCEL);
+      summary.aux = cancelled;
+      summary.qty = deferred;
+      summary.leaves = kept;
+      summary.filled = skipped;
+      push_report(summary);
+    endfunction
+
+    // cancels that ignore MRT, each followed by its level message
+    function int force_cancel(event_t ev, amp_order list[$], int reason);
+      foreach (list[i]) begin
+        cancel_order(ev, list[i], reason);
+        level_md(ev, list[i].instrument, list[i].side, list[i].level);
+      end
+      return list.size();
+    endfunction
+
+    function void do_lane_down(event_t ev);
+      amp_order list[$];
+      int sessions[$];
+      rpt_rec_t summary = '{default: 0};
+      foreach (orders[h]) if (orders[h].lane == ev.lane) sessions.push_back(orders[h].session);
+      sessions = sessions.unique();
+      sessions.sort();
+      foreach (sessions[i]) session_walk(ev.lane, sessions[i], list);
+      summary.aux = force_cancel(ev, list, RSN_DISCONNECT);
+      summary.rtype = RPT_MASS_SUMMARY;
+      summary.reason = RSN_DISCONNECT;
+      summary.lane = byte'(ev.lane);
+      summary.event_seq = ev.seq;
+      summary.ts = ev.ts;
+      summary.ts_loose = loose_ts;
+      push_report(summary);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1239,6 +1552,7 @@ package amp_ref_model_pkg;
     function int shift_status(int shift);
       if (shift < 6 || shift > 20) return CMT_BAD_SHIFT;
       if (orders.num() != 0) return CMT_BOOK_NOT_EMPTY;
+      if (wheel.size() != 0) return CMT_WHEEL_NOT_EMPTY;
       for (int i = 0; i < NumInstruments; i++)
       if (longint'(live[i].cfg.dwell) > (longint'(15) << shift)) return CMT_DWELL_TOO_LONG;
       return CMT_OK;
@@ -1249,6 +1563,7 @@ package amp_ref_model_pkg;
       int status = CMT_OK;
       rpt_rec_t rec = '{default: 0};
       md_rec_t state_md = '{default: 0};
+      amp_order list[$];
       case (cmd.op)
         ADM_STATE: begin
           if (cmd.instrument >= NumInstruments) status = CMT_BAD_INSTRUMENT;
@@ -1261,6 +1576,7 @@ package amp_ref_model_pkg;
             state_md.instrument = cmd.instrument;
             state_md.state = byte'(cmd.state);
             state_md.event_seq = ev.seq;
+            if (cmd.state == TS_HALTED && cmd.purge) purge_walk(cmd.instrument, list);
           end
         end
         ADM_COMMIT: begin
@@ -1270,7 +1586,10 @@ package amp_ref_model_pkg;
           last_commit_instrument = cmd.instrument;
         end
         ADM_SESSION_UP: session_open[session_key(cmd.lane, cmd.session)] = 1;
-        ADM_SESSION_DOWN: session_open[session_key(cmd.lane, cmd.session)] = 0;
+        ADM_SESSION_DOWN: begin
+          session_open[session_key(cmd.lane, cmd.session)] = 0;
+          if (cmd.cancel) session_walk(cmd.lane, cmd.session, list);
+        end
         ADM_BUCKET_SHIFT: begin
           status = shift_status(cmd.shift);
           if (status == CMT_OK) bucket_shift = cmd.shift;
@@ -1287,6 +1606,7 @@ package amp_ref_model_pkg;
       rec.aux = {8'(status), 4'b0, 4'(cmd.op), cmd.tag};
       push_report(rec);
       if (state_md.mtype == MD_STATE) push_md(state_md);
+      void'(force_cancel(ev, list, (cmd.op == ADM_STATE) ? RSN_PURGE : RSN_DISCONNECT));
     endfunction
 
   endclass

@@ -12,6 +12,7 @@ module amp_model_selftest;
   longint unsigned expected_rpt = 0;  // engine report stream number
   longint unsigned expected_md = 0;
   longint unsigned lane_rejects_seen = 0;
+  int instrument = 0;  // of the orders sent and the items expected
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -47,21 +48,23 @@ module amp_model_selftest;
   function automatic void order(int lane, msg_type_e kind, int order_type, int side, int session,
                                 longint unsigned coid, int price, int unsigned qty);
     now_ts += 10;
-    send(lane, msg_fields(kind, order_type, side, 0, session, now_ts, coid, price, qty));
+    send(lane, msg_fields(kind, order_type, side, instrument, session, now_ts, coid, price, qty));
     release_up_to(now_ts);
     expected_seq++;
   endfunction
 
-  function automatic void admin(admin_op_e op, int instrument, int state, int lane, int session,
-                                int shift);
+  function automatic void admin(admin_op_e op, int target, int state, int lane, int session,
+                                int shift, bit cancel = 0, bit purge = 0);
     admin_cmd_t cmd = '0;
     cmd.op = op;
     cmd.tag = 16'(expected_seq + 16'h100);
-    cmd.instrument = 8'(instrument);
+    cmd.instrument = 8'(target);
     cmd.state = trading_state_e'(state);
     cmd.lane = 3'(lane);
     cmd.session = session_t'(session);
     cmd.shift = bucket_shift_t'(shift);
+    cmd.cancel = cancel;
+    cmd.purge = purge;
     model.admin(cmd);
     expected_seq++;
   endfunction
@@ -69,8 +72,36 @@ module amp_model_selftest;
   function automatic void expect_rpt(int rtype, int reason, int side, int order_type, int lane,
                                      int session, longint unsigned coid, int price, int qty,
                                      int leaves, int filled, int match_id, string label);
-    rpt_rec_t seen;
+    expect_rpt_at(expected_seq, now_ts, rtype, reason, side, order_type, lane, session, coid, price,
+                  qty, leaves, filled, match_id, label);
+  endfunction
+
+  // a report of another event than the last one sent, such as a deferred cancel
+  function automatic void expect_rpt_at(longint unsigned seq, longint unsigned ts, int rtype,
+                                        int reason, int side, int order_type, int lane, int session,
+                                        longint unsigned coid, int price, int qty, int leaves,
+                                        int filled, int match_id, string label);
     rpt_rec_t expected = '{default: 0};
+    expected.rtype = byte'(rtype);
+    expected.reason = byte'(reason);
+    expected.side = byte'(side);
+    expected.order_type = byte'(order_type);
+    expected.lane = byte'(lane);
+    expected.session = shortint'(session);
+    expected.event_seq = seq;
+    expected.ts = ts;
+    expected.coid = coid;
+    expected.price = price;
+    expected.qty = qty;
+    expected.leaves = leaves;
+    expected.filled = filled;
+    expected.match_id = match_id;
+    check_rpt(expected, label);
+  endfunction
+
+  // the next report against expected, which gets the instrument and the stream number here
+  function automatic void check_rpt(rpt_rec_t expected, string label);
+    rpt_rec_t seen;
     string diff;
     if (model.exp_rpt.size() == 0) begin
       fail($sformatf("%s: no report", label));
@@ -78,21 +109,8 @@ module amp_model_selftest;
     end
     seen = model.exp_rpt.pop_front();
     expected_rpt++;
-    expected.rtype = byte'(rtype);
-    expected.reason = byte'(reason);
-    expected.side = byte'(side);
-    expected.order_type = byte'(order_type);
-    expected.lane = byte'(lane);
-    expected.session = shortint'(session);
+    expected.instrument = byte'(instrument);
     expected.stream_seq = expected_rpt;
-    expected.event_seq = expected_seq;
-    expected.ts = now_ts;
-    expected.coid = coid;
-    expected.price = price;
-    expected.qty = qty;
-    expected.leaves = leaves;
-    expected.filled = filled;
-    expected.match_id = match_id;
     diff = rpt_diff(expected, seen, 1, 0);
     if (diff != "")
       fail(
@@ -101,7 +119,7 @@ module amp_model_selftest;
           ));
   endfunction
 
-  function automatic void expect_admin(int op, int status, int instrument, string label);
+  function automatic void expect_admin(int op, int status, int target, string label);
     rpt_rec_t seen;
     int unsigned aux;
     if (model.exp_rpt.size() == 0) begin
@@ -112,12 +130,17 @@ module amp_model_selftest;
     expected_rpt++;
     aux = {8'(status), 4'b0, 4'(op), 16'(expected_seq - 1 + 16'h100)};
     if (seen.rtype != RPT_ADMIN || seen.aux != aux || seen.event_seq != expected_seq ||
-        seen.stream_seq != expected_rpt || seen.instrument != instrument || !seen.ts_loose)
+        seen.stream_seq != expected_rpt || seen.instrument != target || !seen.ts_loose)
       fail($sformatf("%s: expected admin aux=%08h, model %s", label, aux, rpt_string(seen)));
   endfunction
 
   function automatic void expect_md(int mtype, int side, int state, int price, longint unsigned qty,
                                     int count, string label);
+    expect_md_at(expected_seq, mtype, side, state, price, qty, count, label);
+  endfunction
+
+  function automatic void expect_md_at(longint unsigned seq, int mtype, int side, int state,
+                                       int price, longint unsigned qty, int count, string label);
     md_rec_t seen;
     md_rec_t expected = '{default: 0};
     string   diff;
@@ -130,8 +153,9 @@ module amp_model_selftest;
     expected.mtype = byte'(mtype);
     expected.side = byte'(side);
     expected.state = byte'(state);
+    expected.instrument = byte'(instrument);
     expected.stream_seq = expected_md;
-    expected.event_seq = expected_seq;
+    expected.event_seq = seq;
     expected.price = price;
     expected.qty = qty;
     expected.count = count;
@@ -680,6 +704,563 @@ module amp_model_selftest;
     expect_quiet("directory");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // DEFERRED CANCELS, SELF-TRADE PREVENTION AND WALKS
+  // ---------------------------------------------------------------------------
+  function automatic void skip_items();
+    model.exp_rpt.delete();
+    model.exp_md.delete();
+    expected_rpt = model.rpt_seq;
+    expected_md  = model.md_seq;
+  endfunction
+
+  function automatic void expect_summary(longint unsigned seq, int reason, int side, int lane,
+                                         int session, int cancelled, int deferred, int kept,
+                                         int skipped, string label);
+    rpt_rec_t expected = '{default: 0};
+    expected.rtype = RPT_MASS_SUMMARY;
+    expected.reason = byte'(reason);
+    expected.side = byte'(side);
+    expected.lane = byte'(lane);
+    expected.session = shortint'(session);
+    expected.event_seq = seq;
+    expected.ts = now_ts;
+    expected.aux = cancelled;
+    expected.qty = deferred;
+    expected.leaves = kept;
+    expected.filled = skipped;
+    check_rpt(expected, label);
+  endfunction
+
+  // instrument 0 defers, 1 rejects and 2 has MRT off, dwell 3,000 ns in 1,024 ns buckets;
+  // lane 0 session 1 and lane 1 session 3 share account 11
+  function automatic void feature_setup();
+    model.reset();
+    model.set_skew_bound(1_000_000);
+    expected_seq = 0;
+    now_ts = 100_000;
+    instrument = 0;
+    model.write_lane_session(0, 1, 1, 11);
+    model.write_lane_session(1, 2, 1, 22);
+    model.write_lane_session(1, 3, 1, 11);
+    model.write_lane_session(0, 5, 1, 55);
+    model.write_shadow(0, instrument_config(5, 10, 100, 200, 1000, 3000, MRT_DEFER));
+    model.write_shadow(1, instrument_config(5, 10, 100, 200, 1000, 3000, MRT_REJECT));
+    model.write_shadow(2, instrument_config(5, 10, 100, 200, 1000, 0, MRT_OFF));
+    for (int i = 0; i < 3; i++) begin
+      admin(ADM_COMMIT, i, 0, 0, 0, 0);
+      admin(ADM_STATE, i, TS_CONTINUOUS, 0, 0, 0);
+    end
+    admin(ADM_SESSION_UP, 0, 0, 0, 1, 0);
+    admin(ADM_SESSION_UP, 0, 0, 1, 2, 0);
+    admin(ADM_SESSION_UP, 0, 0, 1, 3, 0);
+    admin(ADM_SESSION_UP, 0, 0, 0, 5, 0);
+    skip_items();
+  endfunction
+
+  task automatic defer_cases();
+    longint unsigned cancel_a;
+    longint unsigned cancel_c;
+    longint unsigned cancel_x;
+    longint unsigned cancel_y;
+    longint unsigned cancel_z;
+    longint unsigned cancel_e;
+    longint unsigned cancel_f;
+    longint unsigned cancel_g;
+    feature_setup();
+
+    // A1 at 100,010 is eligible at 103,010, so its cancel waits for bucket 101 (103,424)
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hA1, 120, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hA1, 120, 30, 30, 0, 0, "ack A1");
+    expect_md(MD_LEVEL, 0, 0, 120, 30, 1, "level A1");
+    now_ts = 101_000;
+    order(0, MSG_CANCEL, 0, 0, 1, 'hA1, 0, 0);
+    cancel_a = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hA1, 120, 30, 0, 0, 0, "defer A1");
+    order(0, MSG_CANCEL, 0, 0, 1, 'hA1, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_CANCEL_PENDING, 0, 0, 0, 1, 'hA1, 0, 0, 0, 0, 0, "pending cancel");
+    order(0, MSG_REPLACE, 0, 0, 1, 'hA1, 120, 20);
+    expect_rpt(RPT_REJECT, RSN_CANCEL_PENDING, 0, 0, 0, 1, 'hA1, 120, 20, 0, 0, 0,
+               "pending replace");
+    expect_quiet("deferral");
+
+    // a fill goes ahead while the cancel waits
+    order(1, MSG_NEW, ORD_IOC, 1, 2, 'hB1, 120, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 1, 1, 2, 'hB1, 120, 10, 10, 0, 0, "ack B1");
+    expect_rpt(RPT_FILL, 0, 1, 1, 1, 2, 'hB1, 120, 10, 0, 10, 1, "fill B1");
+    expect_rpt(RPT_FILL, 0, 0, 0, 0, 1, 'hA1, 120, 10, 20, 10, 1, "fill A1");
+    expect_md(MD_TRADE, 1, 0, 120, 10, 1, "trade B1");
+    expect_md(MD_LEVEL, 0, 0, 120, 20, 1, "level A1 filled");
+
+    // C1 defers to bucket 102, fills completely, and a new order takes its ID
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hC1, 180, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 0, 1, 'hC1, 180, 20, 20, 0, 0, "ack C1");
+    expect_md(MD_LEVEL, 1, 0, 180, 20, 1, "level C1");
+    order(0, MSG_CANCEL, 0, 1, 1, 'hC1, 0, 0);
+    cancel_c = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 1, 0, 0, 1, 'hC1, 180, 20, 0, 0, 0, "defer C1");
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hB2, 180, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 2, 'hB2, 180, 20, 20, 0, 0, "ack B2");
+    expect_rpt(RPT_FILL, 0, 0, 0, 1, 2, 'hB2, 180, 20, 0, 20, 2, "fill B2");
+    expect_rpt(RPT_FILL, 0, 1, 0, 0, 1, 'hC1, 180, 20, 0, 20, 2, "fill C1");
+    expect_md(MD_TRADE, 0, 0, 180, 20, 2, "trade B2");
+    expect_md(MD_LEVEL, 1, 0, 180, 0, 0, "level C1 gone");
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hC1, 185, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 0, 1, 'hC1, 185, 10, 10, 0, 0, "ack C1 again");
+    expect_md(MD_LEVEL, 1, 0, 185, 10, 1, "level C1 again");
+
+    // X is deferred first but falls due in bucket 103, after Y and Z in bucket 102
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hD1, 110, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hD1, 110, 10, 10, 0, 0, "ack Y");
+    expect_md(MD_LEVEL, 0, 0, 110, 10, 1, "level Y");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hD2, 110, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hD2, 110, 10, 10, 0, 0, "ack Z");
+    expect_md(MD_LEVEL, 0, 0, 110, 20, 2, "level Z");
+    now_ts = 101_490;
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hD3, 105, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hD3, 105, 10, 10, 0, 0, "ack X");
+    expect_md(MD_LEVEL, 0, 0, 105, 10, 1, "level X");
+    order(0, MSG_CANCEL, 0, 0, 1, 'hD3, 0, 0);
+    cancel_x = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hD3, 105, 10, 0, 0, 0, "defer X");
+    order(0, MSG_CANCEL, 0, 0, 1, 'hD1, 0, 0);
+    cancel_y = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hD1, 110, 10, 0, 0, 0, "defer Y");
+    order(0, MSG_CANCEL, 0, 0, 1, 'hD2, 0, 0);
+    cancel_z = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hD2, 110, 10, 0, 0, 0, "defer Z");
+    expect_quiet("deferrals");
+
+    // one jump of engine time to bucket 103 makes all five due, oldest bucket first
+    now_ts = 105_467;
+    order(0, MSG_CANCEL, 0, 1, 1, 'hC1, 0, 0);
+    expect_rpt_at(cancel_a, 103_424, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hA1, 120, 20, 0, 10,
+                  0, "fire A1");
+    expect_md_at(cancel_a, MD_LEVEL, 0, 0, 120, 0, 0, "level A1 fired");
+    expect_rpt_at(cancel_c, 104_448, RPT_DEFER_LATE, 0, 1, 0, 0, 1, 'hC1, 0, 0, 0, 0, 0, "late C1");
+    expect_rpt_at(cancel_y, 104_448, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hD1, 110, 10, 0, 0,
+                  0, "fire Y");
+    expect_md_at(cancel_y, MD_LEVEL, 0, 0, 110, 10, 1, "level Y fired");
+    expect_rpt_at(cancel_z, 104_448, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hD2, 110, 10, 0, 0,
+                  0, "fire Z");
+    expect_md_at(cancel_z, MD_LEVEL, 0, 0, 110, 0, 0, "level Z fired");
+    expect_rpt_at(cancel_x, 105_472, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hD3, 105, 10, 0, 0,
+                  0, "fire X");
+    expect_md_at(cancel_x, MD_LEVEL, 0, 0, 105, 0, 0, "level X fired");
+    expect_rpt(RPT_ACK_CANCEL, 0, 1, 0, 0, 1, 'hC1, 185, 10, 0, 0, 0, "new C1 stayed");
+    expect_md(MD_LEVEL, 1, 0, 185, 0, 0, "level new C1");
+    expect_quiet("jump");
+
+    // a cancel waits for an order that is gone, which refuses a bucket shift
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hE1, 120, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hE1, 120, 10, 10, 0, 0, "ack E1");
+    expect_md(MD_LEVEL, 0, 0, 120, 10, 1, "level E1");
+    order(0, MSG_CANCEL, 0, 0, 1, 'hE1, 0, 0);
+    cancel_e = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hE1, 120, 10, 0, 0, 0, "defer E1");
+    order(1, MSG_NEW, ORD_IOC, 1, 2, 'hB3, 120, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 1, 1, 2, 'hB3, 120, 10, 10, 0, 0, "ack B3");
+    expect_rpt(RPT_FILL, 0, 1, 1, 1, 2, 'hB3, 120, 10, 0, 10, 3, "fill B3");
+    expect_rpt(RPT_FILL, 0, 0, 0, 0, 1, 'hE1, 120, 10, 0, 10, 3, "fill E1");
+    expect_md(MD_TRADE, 1, 0, 120, 10, 3, "trade B3");
+    expect_md(MD_LEVEL, 0, 0, 120, 0, 0, "level E1 gone");
+    admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 11);
+    expect_admin(ADM_BUCKET_SHIFT, CMT_WHEEL_NOT_EMPTY, 0, "shift with a waiting cancel");
+
+    // time events: none within the last bucket, one at the start of a later bucket
+    if (model.time_point(105_600)) fail("time event in the bucket of the last release");
+    if (!model.time_point(108_600)) fail("no time event in bucket 106");
+    expect_rpt_at(cancel_e, 108_544, RPT_DEFER_LATE, 0, 0, 0, 0, 1, 'hE1, 0, 0, 0, 0, 0,
+                  "late E1 on a time event");
+    if (model.last_released_ts != 108_544)
+      fail($sformatf("time event stamped %0d", model.last_released_ts));
+    if (model.time_point(110_000)) fail("time event with an empty wheel");
+    admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 11);
+    expect_admin(ADM_BUCKET_SHIFT, CMT_OK, 0, "shift 11");
+    admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 10);
+    expect_admin(ADM_BUCKET_SHIFT, CMT_OK, 0, "shift 10");
+    expect_quiet("time event");
+
+    // one ns before the dwell defers, exactly at it cancels; the boundary itself is due
+    now_ts = 109_000;
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hF1, 130, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hF1, 130, 10, 10, 0, 0, "ack F1");
+    expect_md(MD_LEVEL, 0, 0, 130, 10, 1, "level F1");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hF2, 130, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hF2, 130, 10, 10, 0, 0, "ack F2");
+    expect_md(MD_LEVEL, 0, 0, 130, 20, 2, "level F2");
+    now_ts = 111_999;
+    order(0, MSG_CANCEL, 0, 0, 1, 'hF1, 0, 0);
+    cancel_f = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hF1, 130, 10, 0, 0, 0, "dwell - 1 defers");
+    now_ts = 112_010;
+    order(0, MSG_CANCEL, 0, 0, 1, 'hF2, 0, 0);
+    expect_rpt(RPT_ACK_CANCEL, 0, 0, 0, 0, 1, 'hF2, 130, 10, 0, 0, 0, "dwell cancels");
+    expect_md(MD_LEVEL, 0, 0, 130, 10, 1, "level F2 gone");
+    now_ts = 112_630;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hB4, 100, 10);
+    expect_rpt_at(cancel_f, 112_640, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hF1, 130, 10, 0, 0,
+                  0, "fire F1 on the boundary");
+    expect_md_at(cancel_f, MD_LEVEL, 0, 0, 130, 0, 0, "level F1 fired");
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 2, 'hB4, 100, 10, 10, 0, 0, "ack B4");
+    expect_md(MD_LEVEL, 0, 0, 100, 10, 1, "level B4");
+    expect_quiet("dwell edge");
+
+    // a 15-bucket dwell entered just after a boundary falls due 16 buckets on
+    model.write_shadow(3, instrument_config(5, 10, 100, 200, 1000, 15 * 1024, MRT_DEFER));
+    admin(ADM_COMMIT, 3, 0, 0, 0, 0);
+    admin(ADM_STATE, 3, TS_CONTINUOUS, 0, 0, 0);
+    skip_items();
+    instrument = 3;
+    now_ts = 117_751;
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hA71, 120, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hA71, 120, 10, 10, 0, 0, "ack G1");
+    expect_md(MD_LEVEL, 0, 0, 120, 10, 1, "level G1");
+    order(0, MSG_CANCEL, 0, 0, 1, 'hA71, 0, 0);
+    cancel_g = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hA71, 120, 10, 0, 0, 0, "defer G1");
+    now_ts = 134_133;
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'hB5, 190, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 1, 2, 'hB5, 190, 10, 10, 0, 0, "ack B5 in bucket 130");
+    expect_md(MD_LEVEL, 1, 0, 190, 10, 1, "level B5");
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'hB6, 190, 10);
+    expect_rpt_at(cancel_g, 134_144, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hA71, 120, 10, 0, 0,
+                  0, "fire G1 in bucket 131");
+    expect_md_at(cancel_g, MD_LEVEL, 0, 0, 120, 0, 0, "level G1 fired");
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 1, 2, 'hB6, 190, 10, 10, 0, 0, "ack B6");
+    expect_md(MD_LEVEL, 1, 0, 190, 20, 2, "level B6");
+    expect_quiet("full turn");
+    instrument = 0;
+  endtask
+
+  // engine event straight into the model, one ns after the previous one
+  function automatic void direct(msg_type_e kind, int side, int session, longint unsigned coid,
+                                 int price, int unsigned qty);
+    event_t ev = '0;
+    now_ts += 1;
+    expected_seq++;
+    ev.kind = EV_MESSAGE;
+    ev.seq = seq_t'(expected_seq);
+    ev.ts = now_ts;
+    ev.msg.kind = kind;
+    ev.msg.side = side_scope_e'(side);
+    ev.msg.instrument = instr_field_t'(instrument);
+    ev.msg.session = session_t'(session);
+    ev.msg.account = 11;
+    ev.msg.ts = now_ts;
+    ev.msg.coid = coid;
+    ev.msg.price = price;
+    ev.msg.qty = qty;
+    model.engine_event(ev, 0);
+  endfunction
+
+  function automatic int count_reports(int rtype, int reason);
+    int count = 0;
+    while (model.exp_rpt.size() != 0) begin
+      rpt_rec_t rec = model.exp_rpt.pop_front();
+      if (rec.rtype == rtype && rec.reason == reason) count++;
+    end
+    skip_items();
+    return count;
+  endfunction
+
+  task automatic wheel_full_cases();
+    rpt_rec_t rec;
+    feature_setup();
+    model.write_shadow(3, instrument_config(5, 10, 100, 200, 1000, 15 * 1024, MRT_DEFER));
+    admin(ADM_COMMIT, 3, 0, 0, 0, 0);
+    admin(ADM_STATE, 3, TS_CONTINUOUS, 0, 0, 0);
+    skip_items();
+    instrument = 3;
+    for (int i = 0; i <= WheelEntries; i++) direct(MSG_NEW, 0, 1, 'h1_0000 + i, 100, 10);
+    for (int i = 0; i < WheelEntries; i++) direct(MSG_CANCEL, 0, 1, 'h1_0000 + i, 0, 0);
+    if (count_reports(RPT_DEFERRED, 0) != WheelEntries) fail("wheel: deferrals");
+    direct(MSG_CANCEL, 0, 1, 'h1_0000 + WheelEntries, 0, 0);
+    rec = model.exp_rpt.pop_front();
+    if (rec.rtype != RPT_REJECT || rec.reason != RSN_WHEEL_FULL) fail("wheel full");
+    direct(MSG_MASS_CANCEL, 2, 1, 0, 0, 0);
+    rec = model.exp_rpt.pop_front();
+    if (rec.rtype != RPT_MASS_SUMMARY || rec.aux != 0 || rec.qty != 0 || rec.leaves != 1 ||
+        rec.filled != WheelEntries)
+      fail($sformatf("mass cancel with the wheel full: %s", rpt_string(rec)));
+    skip_items();
+    now_ts += 20_000;
+    direct(MSG_CANCEL, 0, 1, 'h1_0000 + WheelEntries, 0, 0);
+    if (count_reports(RPT_CANCELLED, RSN_DEFERRED) != WheelEntries) fail("wheel: firings");
+    if (model.resting_count() != 0 || model.wheel.size() != 0) fail("wheel: not empty");
+    instrument = 0;
+  endtask
+
+  task automatic walk_cases();
+    longint unsigned cancel_m3;
+    longint unsigned mass_seq;
+    feature_setup();
+
+    // session 1 of lane 0 on all three instruments
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h11, 120, 10);
+    instrument = 1;
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h12, 120, 10);
+    instrument = 0;
+    now_ts = 104_000;
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h13, 125, 10);
+    order(0, MSG_CANCEL, 0, 0, 1, 'h13, 0, 0);
+    cancel_m3 = expected_seq;
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h14, 180, 10);
+    instrument = 1;
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h15, 180, 10);
+    instrument = 2;
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h16, 120, 10);
+    skip_items();
+
+    // old orders go, the pending one is skipped, young ones defer or stay by instrument
+    instrument = 255;
+    order(0, MSG_MASS_CANCEL, 0, 2, 1, 0, 0, 0);
+    mass_seq   = expected_seq;
+    instrument = 0;
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 1, 'h11, 120, 10, 0, 0, 0, "mass M1");
+    expect_md(MD_LEVEL, 0, 0, 120, 0, 0, "level M1");
+    instrument = 1;
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 1, 'h12, 120, 10, 0, 0, 0, "mass M2");
+    expect_md(MD_LEVEL, 0, 0, 120, 0, 0, "level M2");
+    instrument = 0;
+    expect_rpt(RPT_DEFERRED, RSN_MASS_CANCEL, 1, 0, 0, 1, 'h14, 180, 10, 0, 0, 0, "mass M4");
+    instrument = 2;
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 1, 'h16, 120, 10, 0, 0, 0, "mass M6");
+    expect_md(MD_LEVEL, 0, 0, 120, 0, 0, "level M6");
+    instrument = 255;
+    expect_summary(mass_seq, RSN_MASS_CANCEL, 2, 0, 1, 3, 1, 1, 1, "mass summary");
+    expect_quiet("mass cancel");
+
+    // one instrument: the session's list while it is shorter, then the levels
+    instrument = 2;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'h21, 110, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'h22, 115, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 0, 5, 'h31, 110, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 0, 5, 'h32, 130, 10);
+    skip_items();
+    order(0, MSG_MASS_CANCEL, 0, 0, 5, 0, 0, 0);
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 5, 'h31, 110, 10, 0, 0, 0, "session P1");
+    expect_md(MD_LEVEL, 0, 0, 110, 10, 1, "level P1");
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 5, 'h32, 130, 10, 0, 0, 0, "session P2");
+    expect_md(MD_LEVEL, 0, 0, 130, 0, 0, "level P2");
+    expect_summary(expected_seq, RSN_MASS_CANCEL, 0, 0, 5, 2, 0, 0, 0, "session walk summary");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 5, 'h33, 110, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 0, 5, 'h34, 130, 10);
+    instrument = 1;
+    order(0, MSG_NEW, ORD_LIMIT, 1, 5, 'h41, 190, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 5, 'h42, 195, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 5, 'h43, 190, 10);
+    skip_items();
+    instrument = 2;
+    order(0, MSG_MASS_CANCEL, 0, 0, 5, 0, 0, 0);
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 5, 'h34, 130, 10, 0, 0, 0, "level P4");
+    expect_md(MD_LEVEL, 0, 0, 130, 0, 0, "level P4 gone");
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 5, 'h33, 110, 10, 0, 0, 0, "level P3");
+    expect_md(MD_LEVEL, 0, 0, 110, 10, 1, "level P3 gone");
+    expect_summary(expected_seq, RSN_MASS_CANCEL, 0, 0, 5, 2, 0, 0, 0, "level walk summary");
+    expect_quiet("walk choice");
+
+    // lane 0 dies: sessions 1 and 5 in turn, pending and young orders too
+    model.lane_dead(0, 1);
+    expected_seq++;
+    instrument = 0;
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 0, 0, 0, 1, 'h13, 125, 10, 0, 0, 0, "down M3");
+    expect_md(MD_LEVEL, 0, 0, 125, 0, 0, "level M3");
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 1, 0, 0, 1, 'h14, 180, 10, 0, 0, 0, "down M4");
+    expect_md(MD_LEVEL, 1, 0, 180, 0, 0, "level M4");
+    instrument = 1;
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 1, 0, 0, 1, 'h15, 180, 10, 0, 0, 0, "down M5");
+    expect_md(MD_LEVEL, 1, 0, 180, 0, 0, "level M5");
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 1, 0, 0, 5, 'h41, 190, 10, 0, 0, 0, "down Q1");
+    expect_md(MD_LEVEL, 1, 0, 190, 10, 1, "level Q1");
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 1, 0, 0, 5, 'h42, 195, 10, 0, 0, 0, "down Q2");
+    expect_md(MD_LEVEL, 1, 0, 195, 0, 0, "level Q2");
+    if (model.exp_rpt.size() != 0 && !model.exp_rpt[0].ts_loose) fail("lane-down time not loose");
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 1, 0, 0, 5, 'h43, 190, 10, 0, 0, 0, "down Q3");
+    expect_md(MD_LEVEL, 1, 0, 190, 0, 0, "level Q3");
+    instrument = 0;
+    expect_summary(expected_seq, RSN_DISCONNECT, 0, 0, 0, 6, 0, 0, 0, "lane-down summary");
+    expect_quiet("lane down");
+    if (model.lane_live[0]) fail("lane 0 still live");
+
+    // session down with the cancel flag, in entry order across instruments
+    instrument = 0;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'h23, 100, 10);
+    skip_items();
+    if (!model.lane_live[0]) fail("lane 0 did not rejoin");
+    admin(ADM_SESSION_DOWN, 0, 0, 1, 2, 0, 1);
+    expect_admin(ADM_SESSION_DOWN, CMT_OK, 0, "session down with cancel");
+    instrument = 2;
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 0, 0, 1, 2, 'h21, 110, 10, 0, 0, 0, "down N1");
+    expect_md(MD_LEVEL, 0, 0, 110, 0, 0, "level N1");
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 0, 0, 1, 2, 'h22, 115, 10, 0, 0, 0, "down N2");
+    expect_md(MD_LEVEL, 0, 0, 115, 0, 0, "level N2");
+    instrument = 0;
+    expect_rpt(RPT_CANCELLED, RSN_DISCONNECT, 0, 0, 1, 2, 'h23, 100, 10, 0, 0, 0, "down N3");
+    expect_md(MD_LEVEL, 0, 0, 100, 0, 0, "level N3");
+    order(1, MSG_MASS_CANCEL, 0, 2, 2, 0, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_SESSION_CLOSED, 2, 0, 1, 2, 0, 0, 0, 0, 0, 0, "closed mass");
+    expect_quiet("session down");
+
+    // purge: bids from the best down, then asks from the best up
+    instrument = 2;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'h51, 110, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'h52, 120, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'h53, 110, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 3, 'h54, 150, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 3, 'h55, 140, 10);
+    skip_items();
+    admin(ADM_STATE, 2, TS_HALTED, 0, 0, 0, 0, 1);
+    expect_admin(ADM_STATE, CMT_OK, 2, "halt with purge");
+    expect_md(MD_STATE, 0, TS_HALTED, 0, 0, 0, "halt md");
+    expect_rpt(RPT_CANCELLED, RSN_PURGE, 0, 0, 1, 3, 'h52, 120, 10, 0, 0, 0, "purge 120");
+    expect_md(MD_LEVEL, 0, 0, 120, 0, 0, "level 120");
+    expect_rpt(RPT_CANCELLED, RSN_PURGE, 0, 0, 1, 3, 'h51, 110, 10, 0, 0, 0, "purge 110 old");
+    expect_md(MD_LEVEL, 0, 0, 110, 10, 1, "level 110");
+    expect_rpt(RPT_CANCELLED, RSN_PURGE, 0, 0, 1, 3, 'h53, 110, 10, 0, 0, 0, "purge 110 new");
+    expect_md(MD_LEVEL, 0, 0, 110, 0, 0, "level 110 empty");
+    expect_rpt(RPT_CANCELLED, RSN_PURGE, 1, 0, 1, 3, 'h55, 140, 10, 0, 0, 0, "purge 140");
+    expect_md(MD_LEVEL, 1, 0, 140, 0, 0, "level 140");
+    expect_rpt(RPT_CANCELLED, RSN_PURGE, 1, 0, 1, 3, 'h54, 150, 10, 0, 0, 0, "purge 150");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "level 150");
+    expect_quiet("purge");
+
+    // both waiting cancels found their orders gone
+    instrument = 0;
+    now_ts = 107_520;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'h56, 100, 10);
+    expect_rpt_at(cancel_m3, 107_520, RPT_DEFER_LATE, 0, 0, 0, 0, 1, 'h13, 0, 0, 0, 0, 0,
+                  "late M3");
+    expect_rpt_at(mass_seq, 107_520, RPT_DEFER_LATE, 0, 1, 0, 0, 1, 'h14, 0, 0, 0, 0, 0, "late M4");
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 3, 'h56, 100, 10, 10, 0, 0, "ack after the walks");
+    expect_md(MD_LEVEL, 0, 0, 100, 10, 1, "level after the walks");
+    expect_quiet("late after walks");
+  endtask
+
+  function automatic void stp_setup(int target, int mrt_mode, int dwell, stp_mode_e mode);
+    instr_cfg_t cfg = instrument_config(5, 10, 100, 200, 1000, dwell, mrt_mode);
+    cfg.stp_mode = mode;
+    model.write_shadow(target, cfg);
+    admin(ADM_STATE, target, TS_HALTED, 0, 0, 0);
+    admin(ADM_COMMIT, target, 0, 0, 0, 0);
+    admin(ADM_STATE, target, TS_CONTINUOUS, 0, 0, 0);
+    skip_items();
+  endfunction
+
+  // lane 0 session 1 and lane 1 session 3 share account 11, lane 1 session 2 has 22
+  task automatic stp_cases();
+    feature_setup();
+    instrument = 3;
+    stp_setup(3, MRT_OFF, 0, STP_RESTING);
+
+    // cancel resting: the same account's order goes and matching goes on
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h61, 150, 20);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'h62, 150, 20);
+    skip_items();
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'h63, 150, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 3, 'h63, 150, 30, 30, 0, 0, "ack S1");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 1, 0, 0, 1, 'h61, 150, 20, 0, 0, 0, "stp resting");
+    expect_rpt(RPT_FILL, 0, 0, 0, 1, 3, 'h63, 150, 20, 10, 20, 1, "fill S1");
+    expect_rpt(RPT_FILL, 0, 1, 0, 1, 2, 'h62, 150, 20, 0, 20, 1, "fill other account");
+    expect_md(MD_TRADE, 0, 0, 150, 20, 1, "trade S1");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "level 150 taken");
+    expect_md(MD_LEVEL, 0, 0, 150, 10, 1, "S1 rests");
+    order(1, MSG_CANCEL, 0, 0, 3, 'h63, 0, 0);
+    skip_items();
+
+    // FOK: the order STP would cancel adds no volume
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h68, 150, 20);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'h69, 150, 10);
+    skip_items();
+    order(1, MSG_NEW, ORD_FOK, 0, 3, 'h6A, 150, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 2, 1, 3, 'h6A, 150, 30, 30, 0, 0, "ack FOK 30");
+    expect_rpt(RPT_CANCELLED, RSN_FOK_KILL, 0, 2, 1, 3, 'h6A, 150, 30, 0, 0, 0, "FOK 30 killed");
+    expect_quiet("FOK kill with stp");
+    order(1, MSG_NEW, ORD_FOK, 0, 3, 'h6B, 150, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 2, 1, 3, 'h6B, 150, 10, 10, 0, 0, "ack FOK 10");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 1, 0, 0, 1, 'h68, 150, 20, 0, 0, 0, "FOK stp resting");
+    expect_rpt(RPT_FILL, 0, 0, 2, 1, 3, 'h6B, 150, 10, 0, 10, 2, "fill FOK 10");
+    expect_rpt(RPT_FILL, 0, 1, 0, 1, 2, 'h69, 150, 10, 0, 10, 2, "fill 69");
+    expect_md(MD_TRADE, 0, 0, 150, 10, 2, "trade FOK");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "level after FOK");
+    expect_quiet("FOK with stp");
+
+    // cancel aggressor across levels: the first level fills, the second stops the loop
+    stp_setup(3, MRT_OFF, 0, STP_AGGRESSOR);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'h64, 150, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h65, 155, 20);
+    skip_items();
+    order(1, MSG_NEW, ORD_IOC, 0, 3, 'h66, 155, 40);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 1, 1, 3, 'h66, 155, 40, 40, 0, 0, "ack S2");
+    expect_rpt(RPT_FILL, 0, 0, 1, 1, 3, 'h66, 150, 10, 30, 10, 3, "fill S2");
+    expect_rpt(RPT_FILL, 0, 1, 0, 1, 2, 'h64, 150, 10, 0, 10, 3, "fill 64");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 0, 1, 1, 3, 'h66, 155, 30, 0, 10, 0, "stp aggressor");
+    expect_md(MD_TRADE, 0, 0, 150, 10, 3, "trade S2");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "level 150 after S2");
+    expect_quiet("cancel aggressor");
+
+    // cancel both
+    stp_setup(3, MRT_OFF, 0, STP_BOTH);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'h67, 160, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 3, 'h67, 160, 30, 30, 0, 0, "ack S3");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 1, 0, 0, 1, 'h65, 155, 20, 0, 0, 0, "both: resting");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 0, 0, 1, 3, 'h67, 160, 30, 0, 0, 0, "both: aggressor");
+    expect_md(MD_LEVEL, 1, 0, 155, 0, 0, "level 155 after S3");
+    expect_quiet("cancel both");
+
+    // FOK: a match that would cancel the aggressor ends the count
+    stp_setup(3, MRT_OFF, 0, STP_AGGRESSOR);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'h71, 150, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h72, 150, 20);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'h73, 155, 20);
+    skip_items();
+    order(1, MSG_NEW, ORD_FOK, 0, 3, 'h74, 155, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 2, 1, 3, 'h74, 155, 20, 20, 0, 0, "ack FOK 20");
+    expect_rpt(RPT_CANCELLED, RSN_FOK_KILL, 0, 2, 1, 3, 'h74, 155, 20, 0, 0, 0, "FOK 20 killed");
+    order(1, MSG_NEW, ORD_FOK, 0, 3, 'h75, 155, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 2, 1, 3, 'h75, 155, 10, 10, 0, 0, "ack FOK 10 again");
+    expect_rpt(RPT_FILL, 0, 0, 2, 1, 3, 'h75, 150, 10, 0, 10, 4, "fill FOK 75");
+    expect_rpt(RPT_FILL, 0, 1, 0, 1, 2, 'h71, 150, 10, 0, 10, 4, "fill 71");
+    expect_md(MD_TRADE, 0, 0, 150, 10, 4, "trade FOK 75");
+    expect_md(MD_LEVEL, 1, 0, 150, 20, 1, "level 150 after FOK 75");
+    expect_quiet("FOK cancel aggressor");
+
+    // a crossing replace compares the account stored with the order
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h91, 130, 10);
+    skip_items();
+    model.write_lane_session(0, 1, 1, 99);
+    order(0, MSG_REPLACE, 0, 0, 1, 'h91, 150, 10);
+    expect_rpt(RPT_ACK_REPLACE, 0, 0, 0, 0, 1, 'h91, 150, 10, 10, 0, 0, "crossing replace");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 0, 0, 0, 1, 'h91, 150, 10, 0, 0, 0, "replace stopped");
+    expect_md(MD_LEVEL, 0, 0, 130, 0, 0, "replace left 130");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h92, 150, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'h92, 150, 10, 10, 0, 0, "ack 92");
+    expect_rpt(RPT_FILL, 0, 0, 0, 0, 1, 'h92, 150, 10, 0, 10, 5, "new account fills");
+    expect_rpt(RPT_FILL, 0, 1, 0, 0, 1, 'h72, 150, 10, 10, 10, 5, "fill 72");
+    expect_md(MD_TRADE, 0, 0, 150, 10, 5, "trade 92");
+    expect_md(MD_LEVEL, 1, 0, 150, 10, 1, "level 150 after 92");
+    model.write_lane_session(0, 1, 1, 11);
+    expect_quiet("replace stp");
+
+    // MRT protects a young resting order, so the aggressor gives way
+    instrument = 4;
+    stp_setup(4, MRT_REJECT, 3000, STP_RESTING);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hA1, 150, 20);
+    skip_items();
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'hA2, 150, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 3, 'hA2, 150, 10, 10, 0, 0, "ack young");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 0, 0, 1, 3, 'hA2, 150, 10, 0, 0, 0, "young stays");
+    expect_quiet("ineligible resting");
+    now_ts += 3000;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'hA3, 150, 10);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 3, 'hA3, 150, 10, 10, 0, 0, "ack old");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 1, 0, 0, 1, 'hA1, 150, 20, 0, 0, 0, "old goes");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "level 150 after old");
+    expect_md(MD_LEVEL, 0, 0, 150, 10, 1, "A3 rests");
+    expect_quiet("eligible resting");
+    instrument = 0;
+  endtask
+
   initial begin
     model = new();
     codec_cases();
@@ -687,6 +1268,10 @@ module amp_model_selftest;
     sequencing_cases();
     engine_cases();
     directory_cases();
+    defer_cases();
+    wheel_full_cases();
+    walk_cases();
+    stp_cases();
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d model self-test errors", errors);
