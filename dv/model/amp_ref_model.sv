@@ -786,12 +786,24 @@ package amp_ref_model_pkg;
       engine_event(ev, 0);
     endfunction
 
-    // The testbench offers the releasable point it sees. Only a point in a later bucket than
-    // the last release can give a time event, and it is stamped at its bucket's start, the
-    // lowest stamp the sequencer can give it. While the wheel is empty a time event changes
-    // nothing, so none is taken, which keeps admin stamps at their lowest bound.
+    // Releasable point of the sequencer, given the time bus less the hold window. Messages
+    // that the model holds wait for a watermark in the design too.
+    function longint unsigned releasable_point(longint unsigned bus_point);
+      longint unsigned point = bus_point;
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_queue[l].size() != 0) begin
+          if (lane_queue[l][0].ts - 1 < point) point = lane_queue[l][0].ts - 1;
+        end else if (lane_live[l] && watermark[l] < point) point = watermark[l];
+      end
+      return point;
+    endfunction
+
+    // Only a point in a later bucket than the last release gives a time event. It is stamped
+    // at its bucket's start, the lowest stamp the sequencer can give it. While the wheel is
+    // empty a time event changes nothing, so none is taken, which keeps admin stamps at
+    // their lowest bound.
     function bit time_point(longint unsigned point);
-      if (wheel.size() == 0 || !all_released()) return 0;
+      if (wheel.size() == 0) return 0;
       if ((point >> bucket_shift) <= (last_released_ts >> bucket_shift)) return 0;
       time_event((point >> bucket_shift) << bucket_shift);
       return 1;
