@@ -238,6 +238,7 @@ package amp_tb_pkg;
     int levels;  // band_high = band_low + (levels - 1) * tick
     int unsigned max_qty;
     int corrupt_percent;
+    int mass_percent;
     int quantum;
     int spread;  // ticks either side of the middle of the band
     int sessions[NumLanes][$];  // sessions a lane sends on
@@ -253,6 +254,7 @@ package amp_tb_pkg;
       levels = 21;
       max_qty = 1000;
       corrupt_percent = 0;
+      mass_percent = 0;
       quantum = 20;
       spread = 4;
       foreach (next_coid[l]) next_coid[l] = 64'h1000 * (l + 1);
@@ -263,7 +265,6 @@ package amp_tb_pkg;
     endfunction
 
     function amp_frame next(int lane);
-      amp_frame frame;
       msg_fields_t fields = '{default: 0};
       int session = sessions[lane][rng.below(sessions[lane].size())];
       int key = lane * 1024 + session;
@@ -272,6 +273,12 @@ package amp_tb_pkg;
       sent_order_t order;
 
       fields.session = shortint'(session);
+      if (mass_percent != 0 && rng.chance(mass_percent)) begin
+        fields.kind = MSG_MASS_CANCEL;
+        fields.side = byte'(rng.below(3));
+        fields.instrument = rng.chance(25) ? InstrAll : byte'(rng.below(instruments));
+        return stamped(fields);
+      end
       fields.instrument = byte'(rng.below(instruments));
       fields.side = byte'(rng.below(2));
       // buys lean low and sells lean high, so the book builds up and still crosses
@@ -318,8 +325,12 @@ package amp_tb_pkg;
         end
       end
 
-      frame = new(fields);
-      frame.stamp = STAMP_QUANTUM;
+      return stamped(fields);
+    endfunction
+
+    function amp_frame stamped(msg_fields_t fields);
+      amp_frame frame = new(fields);
+      frame.stamp   = STAMP_QUANTUM;
       frame.quantum = quantum;
       if (rng.chance(corrupt_percent)) frame.corrupt = pick_corruption(rng);
       return frame;

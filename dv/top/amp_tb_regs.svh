@@ -6,6 +6,7 @@ localparam logic [AxilAddrWidth-1:0] RegLiveOrders = 16'h0014;
 localparam logic [AxilAddrWidth-1:0] RegHoldWindow = 16'h0100;
 localparam logic [AxilAddrWidth-1:0] RegSkewBound = 16'h0104;
 localparam logic [AxilAddrWidth-1:0] RegLaneTimeout = 16'h0108;
+localparam logic [AxilAddrWidth-1:0] RegCancelOnDisconnect = 16'h010C;
 localparam logic [AxilAddrWidth-1:0] RegInstrSelect = 16'h0200;
 localparam logic [AxilAddrWidth-1:0] RegCommitStatus = 16'h0204;
 localparam logic [AxilAddrWidth-1:0] RegShadowBase = 16'h0220;

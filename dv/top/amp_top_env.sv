@@ -12,6 +12,8 @@ package amp_top_env_pkg;
   `include "amp_tb_regs.svh"
 
   localparam int AutoHeartbeat = -1;  // frame tag of the gateways' own heartbeats
+  localparam int BucketGuardNs = 200;  // distance of an admin push from a bucket boundary
+  localparam int PointSettleCycles = 80;
 
   class amp_top_env;
     virtual amp_top_if vif;
@@ -30,6 +32,7 @@ package amp_top_env_pkg;
     longint unsigned skew_ns;
 
     // gateway knobs
+    bit gw_hold;  // no frame starts
     bit heartbeat_enable[NumLanes];
     int heartbeat_interval;
     int beat_gap_percent[NumLanes];
@@ -56,11 +59,16 @@ package amp_top_env_pkg;
     longint unsigned first_event_cycle;
     longint unsigned last_event_cycle;
     bit record_reports;
+    int report_kinds[int];  // engine reports seen, by type and reason
     rpt_rec_t recorded[$];
     longint unsigned report_cycles[$];  // first-beat cycle of each engine report while recording
     longint unsigned init_done_cycle;
     longint unsigned axil_aw_cycle;  // first address handshakes after reset
     longint unsigned axil_ar_cycle;
+
+    // releasable point as the time keeper sees it
+    longint unsigned point_bucket;
+    longint unsigned point_moved_cycle;
 
     // -------------------------------------------------------------------------
     // ERRORS AND END OF TEST
@@ -113,6 +121,8 @@ package amp_top_env_pkg;
       if (!model.all_released())
         tb_error($sformatf(
                  "%s: %0d messages never released by the model", label, model.pending_messages()));
+      if (model.wheel.size() != 0)
+        tb_error($sformatf("%s: %0d deferred cancels still wait", label, model.wheel.size()));
     endfunction
 
 
@@ -163,6 +173,10 @@ package amp_top_env_pkg;
 
         // next frame, a heartbeat, or nothing
         if (gw_current[lane] == null) begin
+          if (gw_hold) begin
+            vif.s_tvalid[lane] <= 1'b0;
+            continue;
+          end
           if (gw_queue[lane].size() != 0) begin
             if (gap < 0) gap = gw_queue[lane][0].gap_before;
             if (gap > 0) begin
@@ -259,6 +273,9 @@ package amp_top_env_pkg;
       end
 
       engine_reports_seen++;
+      if (!report_kinds.exists(seen.rtype * 256 + seen.reason))
+        report_kinds[seen.rtype*256+seen.reason] = 0;
+      report_kinds[seen.rtype*256+seen.reason]++;
       if (model.exp_rpt.size() == 0) begin
         tb_error($sformatf("unexpected engine report %s", rpt_string(seen)));
         return;
@@ -393,6 +410,64 @@ package amp_top_env_pkg;
 
 
     // -------------------------------------------------------------------------
+    // TIME EVENTS
+    // -------------------------------------------------------------------------
+    function longint unsigned releasable_point();
+      return model.releasable_point((vif.tod > hold_ns) ? vif.tod - hold_ns : 0);
+    endfunction
+
+    // Time events cannot be seen at the ports, so the model takes one as soon as the point it
+    // sees enters a later bucket. The model's watermarks move no later than the sequencer's,
+    // so its time event never comes after the design's.
+    task time_keeper();
+      forever begin
+        longint unsigned point;
+        @(posedge vif.clk);
+        if (!vif.rst_n || !vif.init_done) continue;
+        point = releasable_point();
+        if ((point >> model.bucket_shift) != point_bucket) begin
+          point_bucket = point >> model.bucket_shift;
+          point_moved_cycle = vif.cycle;
+        end
+        void'(model.time_point(point));
+      end
+    endtask
+
+    // While cancels wait in the wheel, an admin command that meets a time event could take
+    // either place in the design. The push therefore waits until the point has stayed in its
+    // bucket for a while and is not near the next boundary.
+    task settle_time();
+      longint unsigned size;
+      int count = 0;
+      if (model.wheel.size() == 0) return;
+      size = longint'(1) << model.bucket_shift;
+      if (size <= 2 * BucketGuardNs)
+        tb_error($sformatf("buckets of %0d ns are too short to place an admin command", size));
+      while (vif.cycle < point_moved_cycle + PointSettleCycles ||
+             releasable_point() % size + BucketGuardNs >= size) begin
+        @(posedge vif.clk);
+        if (++count > 100_000) begin
+          tb_error("the releasable point never settled");
+          return;
+        end
+      end
+    endtask
+
+    // Drain the wheel by time events alone, then everything else.
+    task drain_wheel(int limit = 2_000_000);
+      int count = 0;
+      wait_released();
+      while (model.wheel.size() != 0) begin
+        @(posedge vif.clk);
+        if (++count > limit) begin
+          tb_error($sformatf("%0d deferred cancels never fell due", model.wheel.size()));
+          break;
+        end
+      end
+      drain();
+    endtask
+
+    // -------------------------------------------------------------------------
     // REGISTER MASTER
     // -------------------------------------------------------------------------
     task axil_write(input logic [AxilAddrWidth-1:0] addr, input logic [AxilDataWidth-1:0] data,
@@ -477,6 +552,7 @@ package amp_top_env_pkg;
       event_seq_map.delete();
       last_mapped_seen = '{0, 0};
       engine_reports_seen = 0;
+      report_kinds.delete();
       md_seen = 0;
       events_seen = 0;
       last_event_seq = 0;
@@ -636,7 +712,7 @@ package amp_top_env_pkg;
     int admin_tag;
 
     function admin_cmd_t admin_cmd(admin_op_e op, int instrument, int state, int lane, int session,
-                                   int shift);
+                                   int shift, bit cancel = 0, bit purge = 0);
       admin_cmd_t cmd = '0;
       cmd.op = op;
       cmd.tag = 16'(++admin_tag);
@@ -645,6 +721,8 @@ package amp_top_env_pkg;
       cmd.lane = 3'(lane);
       cmd.session = session_t'(session);
       cmd.shift = bucket_shift_t'(shift);
+      cmd.cancel = cancel;
+      cmd.purge = purge;
       return cmd;
     endfunction
 
@@ -654,15 +732,61 @@ package amp_top_env_pkg;
       reg_write(RegAdminCommand, admin_command_word(cmd));
       reg_write(RegAdminTarget, admin_target_word(cmd));
       reg_write(RegAdminArgument, admin_argument_word(cmd));
+      settle_time();
       model.admin(cmd);
       reg_write(RegAdminDoorbell, 1);
     endtask
 
     task admin(admin_op_e op, int instrument, int state = 0, int lane = 0, int session = 0,
-               int shift = 0);
+               int shift = 0, bit cancel = 0, bit purge = 0);
       wait_released();
-      push_admin(admin_cmd(op, instrument, state, lane, session, shift));
+      push_admin(admin_cmd(op, instrument, state, lane, session, shift, cancel, purge));
       drain();
+    endtask
+
+    // An admin command while traffic flows. No frame starts around the push, which waits
+    // until every report the model expects has come out, so the design has released every
+    // message the model has. A message that the model still holds waits for a watermark in
+    // the design too, so both place the command between the same two messages.
+    task admin_in_traffic(admin_cmd_t cmd);
+      reg_write(RegAdminCommand, admin_command_word(cmd));
+      reg_write(RegAdminTarget, admin_target_word(cmd));
+      reg_write(RegAdminArgument, admin_argument_word(cmd));
+      gw_hold = 1;
+      while (!lanes_quiet_frames() || model.exp_rpt.size() != 0) @(posedge vif.clk);
+      settle_time();
+      model.admin(cmd);
+      reg_write(RegAdminDoorbell, 1);
+      gw_hold = 0;
+    endtask
+
+    // no frame on any lane's bus
+    function bit lanes_quiet_frames();
+      for (int l = 0; l < NumLanes; l++) if (gw_current[l] != null) return 0;
+      return 1;
+    endfunction
+
+    // Stop a lane's heartbeats and wait until it is declared dead. Both egress streams are
+    // held meanwhile, because its lane-down event leaves the design before the model can
+    // hear of it.
+    task kill_lane(int lane, bit cancel);
+      logic [31:0] status;
+      int saved_rpt = rpt_bp_mode;
+      int saved_md = md_bp_mode;
+      int count = 0;
+      heartbeat_enable[lane] = 0;
+      rpt_bp_mode = 3;
+      md_bp_mode = 3;
+      do begin
+        reg_read(RegLaneHealthBase + AxilAddrWidth'(16 * lane), status);
+        if (++count > 10_000) begin
+          tb_error($sformatf("lane %0d never timed out", lane));
+          break;
+        end
+      end while (status[0]);
+      model.lane_dead(lane, cancel);
+      rpt_bp_mode = saved_rpt;
+      md_bp_mode  = saved_md;
     endtask
 
     // tick 5, lot 10, band 100 to 200 (21 levels), largest quantity 1,000
@@ -788,6 +912,11 @@ package amp_top_env_pkg;
         tb_error($sformatf("%s: reason %0d never produced", label, reason));
     endfunction
 
+    function void expect_seen(report_type_e rtype, int reason, string label);
+      if (!report_kinds.exists(rtype * 256 + reason))
+        tb_error($sformatf("%s: no %s report with reason %0d seen", label, rtype.name(), reason));
+    endfunction
+
     // -------------------------------------------------------------------------
     // TESTS
     // -------------------------------------------------------------------------
@@ -816,6 +945,7 @@ package amp_top_env_pkg;
       md_bp_percent = 100;
       stall_max = 64;
       record_reports = 0;
+      gw_hold = 0;
       models_reset();
     endfunction
 
@@ -852,6 +982,7 @@ package amp_top_env_pkg;
       fork
         report_consumer();
         md_consumer();
+        time_keeper();
       join_none
       run_test(test_name);
       finish_test();

@@ -970,6 +970,637 @@ task test_perf_release();
 endtask
 
 // ---------------------------------------------------------------------------
+// DEFERRED CANCELS
+// ---------------------------------------------------------------------------
+function instr_cfg_t defer_config(int unsigned dwell);
+  return instrument_config(5, 10, 100, 200, 1000, dwell, MRT_DEFER);
+endfunction
+
+function instr_cfg_t stp_config(int mrt_mode, int unsigned dwell, stp_mode_e mode);
+  instr_cfg_t cfg = instrument_config(5, 10, 100, 200, 1000, dwell, mrt_mode);
+  cfg.stp_mode = mode;
+  return cfg;
+endfunction
+
+// Lanes 0 and 2 trade under account 11 and lane 1 under 22. The skew bound lets tests stamp
+// messages well ahead of the time bus.
+task feature_start();
+  start_run(HoldWindowMin, 100_000);
+  open_session(0, 1, 11);
+  open_session(1, 2, 22);
+  open_session(2, 3, 11);
+endtask
+
+function longint unsigned bucket_size();
+  return longint'(1) << model.bucket_shift;
+endfunction
+
+// a bucket boundary at least margin ns after tod and every lane's last timestamp
+function longint unsigned fresh_boundary(int margin);
+  longint unsigned t = fresh_time(margin);
+  return (t + bucket_size() - 1) / bucket_size() * bucket_size();
+endfunction
+
+task test_defer_late();
+  longint unsigned t;
+  feature_start();
+  open_instrument(0, defer_config(2000));
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 120, 20), t));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA2, 115, 30), t + 10));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + 100));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA2), t + 110));
+  // A1 fills completely and A2 in part while their cancels wait, then A1's ID comes back
+  void'(send_at(1, new_order(ORD_IOC, SIDE_SELL, 0, 2, 'hB1, 115, 30), t + 200));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 110, 10), t + 300));
+  drain_wheel();
+  expect_seen(RPT_DEFER_LATE, 0, "defer late");
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "defer late");
+  if (model.dir_find(0, 1, 'hA1) == null) tb_error("defer late: the new A1 did not stay");
+  post(0, cancel_order(SIDE_BUY, 0, 1, 'hA1));
+  drain_wheel();
+  check_registers("defer late");
+endtask
+
+// Every handle but one is in use when A takes the last. A replace that needs no handle fills
+// A completely, so the next order must take A's handle while A's cancel still waits.
+task test_defer_reuse();
+  amp_quote_flow flows[NumLanes];
+  amp_frame frame;
+  longint unsigned t;
+  int round = 0;
+  feature_start();
+  for (int l = 3; l < NumLanes; l++) begin
+    open_session(l, 0, l);
+    flows[l] = new(seed * 41 + l, l, 0);
+    flows[l].add_percent = 100;
+    flows[l].max_live = NumOrders;
+    flows[l].instruments = 2;
+  end
+  open_instrument(0, default_config());
+  open_instrument(1, default_config());
+  open_instrument(2, default_config());
+  open_instrument(3, defer_config(4000));
+  frame = send(1, new_order(ORD_LIMIT, SIDE_SELL, 3, 2, 'hB1, 190, 30));
+  wait_frame(frame);
+  wait_released();
+
+  while (model.resting_count() < NumOrders - 1) begin
+    int missing = NumOrders - 1 - model.resting_count();
+    for (int n = 0; n < missing; n++) begin
+      int lane = 3 + n % (NumLanes - 3);
+      gw_queue[lane].push_back(flows[lane].next());
+    end
+    drain(500_000);
+    if (++round > 20) begin
+      tb_error("defer reuse: the store never filled");
+      return;
+    end
+  end
+  while (vif.tod < frame.ts + 4000) @(posedge vif.clk);
+  wait_released();
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 3, 1, 'hA1, 120, 10), t));
+  void'(send_at(0, cancel_order(SIDE_BUY, 3, 1, 'hA1), t + 100));
+  void'(send_at(1, replace_order(SIDE_SELL, 3, 2, 'hB1, 120, 30), t + 200));
+  void'(send_at(2, new_order(ORD_LIMIT, SIDE_BUY, 2, 3, 'hC1, 105, 10), t + 300));
+  drain_wheel();
+  expect_seen(RPT_DEFER_LATE, 0, "defer reuse");
+  if (model.resting_count() != NumOrders) tb_error("defer reuse: the new order did not stay");
+  post(2, cancel_order(SIDE_BUY, 2, 3, 'hC1));
+  drain();
+  check_registers("defer reuse");
+endtask
+
+task test_defer_dwell_edge();
+  localparam int Dwell = 2000;
+  longint unsigned t;
+  feature_start();
+  open_instrument(0, defer_config(Dwell));
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 120, 10), t));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA2, 120, 10), t + 10));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA3, 125, 30), t + 20));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + Dwell - 1));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA2), t + 10 + Dwell));
+  // an ineligible replace is refused in defer mode too
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA3, 125, 20), t + 20 + Dwell - 1));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA3, 125, 20), t + 20 + Dwell));
+  drain_wheel();
+  expect_seen(RPT_DEFERRED, 0, "dwell edge");
+  expect_seen(RPT_ACK_CANCEL, 0, "dwell edge");
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "dwell edge");
+  expect_reason(RSN_MRT, "dwell edge");
+  post(0, cancel_order(SIDE_BUY, 0, 1, 'hA3));
+  drain_wheel();
+  check_registers("dwell edge");
+endtask
+
+// A 15-bucket dwell. Orders entered exactly on a boundary fall due 15 buckets on, and those
+// entered just after one 16 buckets on, which is the slot of the bucket they were deferred
+// in. Deferrals over 20 buckets take the wheel round more than once.
+task test_defer_wheel_turn();
+  longint unsigned base;
+  feature_start();
+  open_instrument(0, defer_config(15 * 1024));
+  base = fresh_boundary(600);
+  for (int i = 0; i < 20; i++) begin
+    longint unsigned entry = base + 1024 * i + ((i % 2 == 0) ? 0 : 1 + 37 * i);
+    void'(send_at(
+        0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA00 + i, 100 + 5 * (i % 8), 10), entry
+    ));
+    void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA00 + i), entry + 20));
+    if (i % 5 == 3)
+      void'(send_at(1, new_order(ORD_IOC, SIDE_SELL, 0, 2, 'hB00 + i, 100, 10), entry + 40));
+  end
+  drain_wheel();
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "wheel turn");
+  expect_seen(RPT_DEFER_LATE, 0, "wheel turn");
+  if (model.resting_count() != 0) tb_error("wheel turn: orders left");
+  check_registers("wheel turn");
+endtask
+
+// With every lane silent no time event can go out, so one message several buckets later
+// makes four deferred cancels due at once: A and B of bucket k+2 in deferral order, then C
+// of k+3 and D of k+4, although D and C were deferred first.
+task test_defer_jump();
+  longint unsigned base;
+  longint unsigned jump;
+  amp_frame frame;
+  feature_start();
+  open_instrument(0, defer_config(2000));
+  foreach (heartbeat_enable[l]) heartbeat_enable[l] = 0;
+  while (!lanes_quiet()) @(posedge vif.clk);
+  base = fresh_boundary(600);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 120, 10), base + 10));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hB1, 120, 10), base + 20));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hC1, 115, 10), base + 600));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hD1, 110, 10), base + 1100));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hD1), base + 1110));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hC1), base + 1120));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), base + 1130));
+  frame = send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hB1), base + 1140);
+  for (int l = 1; l < NumLanes; l++) void'(send_at(l, heartbeat_fields(), base + 1150));
+  wait_frame(frame);
+  while (vif.tod < base + 5 * 1024 + 2000) @(posedge vif.clk);
+  if (model.wheel.size() != 4) tb_error("jump: the cancels fell due before the jump");
+
+  jump = base + 5 * 1024 + 7;
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hE1, 105, 10), jump));
+  for (int l = 1; l < NumLanes; l++) void'(send_at(l, heartbeat_fields(), jump + 1));
+  foreach (heartbeat_enable[l]) heartbeat_enable[l] = 1;
+  drain_wheel();
+  post(0, cancel_order(SIDE_BUY, 0, 1, 'hE1));
+  drain_wheel();
+  check_registers("jump");
+endtask
+
+function msg_fields_t heartbeat_fields();
+  return msg_fields(MSG_HEARTBEAT, 0, 0, 0, 0, 0, 0, 0, 0);
+endfunction
+
+// Only heartbeats follow the deferral, so time events alone make it due.
+task test_defer_time_event();
+  longint unsigned t;
+  longint unsigned earlier;
+  feature_start();
+  open_instrument(0, defer_config(3000));
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 120, 10), t));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, 'hA2, 180, 10), t + 1500));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + 1600));
+  void'(send_at(0, cancel_order(SIDE_SELL, 0, 1, 'hA2), t + 1610));
+  wait_released();
+  earlier = model.time_events_done;
+  drain_wheel();
+  if (model.time_events_done == earlier) tb_error("time event: no time event made them due");
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "time event");
+  check_registers("time event");
+endtask
+
+task test_cancel_pending();
+  longint unsigned t;
+  feature_start();
+  open_instrument(0, defer_config(3000));
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 120, 30), t));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + 100));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + 110));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA1, 120, 20), t + 120));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA1, 125, 40), t + 130));
+  // checks ahead of CANCEL_PENDING still win
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA1, 120, 0), t + 140));
+  void'(send_at(0, cancel_order(SIDE_SELL, 0, 1, 'hA1), t + 150));
+  // still pending once eligible, until the cancel falls due
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + 3010));
+  drain_wheel();
+  expect_reason(RSN_CANCEL_PENDING, "cancel pending");
+  expect_reason(RSN_QTY_ZERO, "cancel pending");
+  expect_reason(RSN_MISMATCH, "cancel pending");
+  check_registers("cancel pending");
+endtask
+
+task test_shift_wheel();
+  longint unsigned t;
+  feature_start();
+  open_instrument(0, defer_config(3000));
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 120, 10), t));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + 100));
+  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 9);  // BOOK_NOT_EMPTY comes first
+  post(1, new_order(ORD_IOC, SIDE_SELL, 0, 2, 'hB1, 120, 10));
+  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 9);  // WHEEL_NOT_EMPTY
+  if (model.wheel.size() == 0) tb_error("shift: the wheel emptied before the command");
+  drain_wheel();
+  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 9);
+
+  // deferrals in 512 ns buckets
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA2, 120, 10), t));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA3, 120, 10), t + 700));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA2), t + 710));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA3), t + 720));
+  drain_wheel();
+  check_registers("shift");
+endtask
+
+// ---------------------------------------------------------------------------
+// SELF-TRADE PREVENTION
+// ---------------------------------------------------------------------------
+// Instruments 0 to 3 cancel resting, cancel aggressor, cancel both, and trade as usual.
+task stp_start(int mrt_mode = MRT_OFF, int unsigned dwell = 0);
+  feature_start();
+  open_instrument(0, stp_config(mrt_mode, dwell, STP_RESTING));
+  open_instrument(1, stp_config(mrt_mode, dwell, STP_AGGRESSOR));
+  open_instrument(2, stp_config(mrt_mode, dwell, STP_BOTH));
+  open_instrument(3, stp_config(mrt_mode, dwell, STP_OFF));
+endtask
+
+task cancel_each(int lane, int session, int instrument, int side, longint unsigned coids[$]);
+  foreach (coids[i]) post(lane, cancel_order(side, instrument, session, coids[i]));
+endtask
+
+task test_stp_modes();
+  stp_start();
+  for (int i = 0; i < 4; i++) begin
+    longint unsigned base = 'h1000 * (i + 1);
+    // one level: same account, other account, same account
+    post(0, new_order(ORD_LIMIT, SIDE_SELL, i, 1, base + 1, 150, 20));
+    post(1, new_order(ORD_LIMIT, SIDE_SELL, i, 2, base + 2, 150, 20));
+    post(0, new_order(ORD_LIMIT, SIDE_SELL, i, 1, base + 3, 150, 10));
+    post(2, new_order(ORD_LIMIT, SIDE_BUY, i, 3, base + 4, 150, 40));
+    cancel_each(0, 1, i, SIDE_SELL, {base + 1, base + 3});
+    cancel_each(1, 2, i, SIDE_SELL, {base + 2});
+    cancel_each(2, 3, i, SIDE_BUY, {base + 4});
+
+    // across levels: other, same, other and same account, an IOC down to the third level,
+    // then a market order
+    post(1, new_order(ORD_LIMIT, SIDE_BUY, i, 2, base + 5, 145, 10));
+    post(0, new_order(ORD_LIMIT, SIDE_BUY, i, 1, base + 6, 140, 10));
+    post(1, new_order(ORD_LIMIT, SIDE_BUY, i, 2, base + 7, 135, 10));
+    post(0, new_order(ORD_LIMIT, SIDE_BUY, i, 1, base + 10, 130, 10));
+    post(2, new_order(ORD_IOC, SIDE_SELL, i, 3, base + 8, 135, 40));
+    post(2, new_order(ORD_MARKET, SIDE_SELL, i, 3, base + 9, 0, 30));
+    cancel_each(0, 1, i, SIDE_BUY, {base + 6, base + 10});
+    cancel_each(1, 2, i, SIDE_BUY, {base + 5, base + 7});
+  end
+  drain();
+  expect_reason(RSN_STP, "stp modes");
+  if (model.resting_count() != 0) tb_error("stp modes: orders left");
+  check_registers("stp modes");
+endtask
+
+// The replace re-enters with the account stored with the order, not the one its session
+// has by then.
+task test_stp_replace();
+  stp_start();
+  for (int i = 0; i < 4; i++) begin
+    longint unsigned base = 'h1000 * (i + 1);
+    lane_session(2, 3, 1, 11);
+    post(2, new_order(ORD_LIMIT, SIDE_BUY, i, 3, base + 1, 130, 20));
+    lane_session(2, 3, 1, 33);
+    post(0, new_order(ORD_LIMIT, SIDE_SELL, i, 1, base + 2, 150, 10));
+    post(1, new_order(ORD_LIMIT, SIDE_SELL, i, 2, base + 3, 150, 10));
+    post(2, replace_order(SIDE_BUY, i, 3, base + 1, 150, 20));
+    // a new order of the session now trades under account 33
+    post(2, new_order(ORD_LIMIT, SIDE_BUY, i, 3, base + 4, 150, 10));
+    cancel_each(0, 1, i, SIDE_SELL, {base + 2});
+    cancel_each(1, 2, i, SIDE_SELL, {base + 3});
+    cancel_each(2, 3, i, SIDE_BUY, {base + 1, base + 4});
+  end
+  lane_session(2, 3, 1, 11);
+  drain();
+  if (model.resting_count() != 0) tb_error("stp replace: orders left");
+  check_registers("stp replace");
+endtask
+
+task test_stp_fok();
+  stp_start();
+  for (int i = 0; i < 4; i++) begin
+    longint unsigned base = 'h1000 * (i + 1);
+    post(1, new_order(ORD_LIMIT, SIDE_SELL, i, 2, base + 1, 145, 10));
+    post(0, new_order(ORD_LIMIT, SIDE_SELL, i, 1, base + 2, 150, 20));
+    post(1, new_order(ORD_LIMIT, SIDE_SELL, i, 2, base + 3, 150, 10));
+    post(2, new_order(ORD_FOK, SIDE_BUY, i, 3, base + 4, 150, 40));
+    post(2, new_order(ORD_FOK, SIDE_BUY, i, 3, base + 5, 150, 20));
+    post(2, new_order(ORD_FOK, SIDE_BUY, i, 3, base + 6, 150, 10));
+    cancel_each(0, 1, i, SIDE_SELL, {base + 2});
+    cancel_each(1, 2, i, SIDE_SELL, {base + 1, base + 3});
+  end
+  drain();
+  expect_reason(RSN_FOK_KILL, "stp fok");
+  if (model.resting_count() != 0) tb_error("stp fok: orders left");
+  check_registers("stp fok");
+endtask
+
+// Young resting orders of the same account are protected by MRT, in reject and defer mode.
+task test_stp_mrt();
+  localparam int Dwell = 3000;
+  longint unsigned t;
+  stp_start(MRT_REJECT, Dwell);
+  shadow_write(4, stp_config(MRT_DEFER, Dwell, STP_RESTING));
+  admin(ADM_COMMIT, 4);
+  admin(ADM_STATE, 4, TS_CONTINUOUS);
+  t = fresh_time(300);
+
+  // an old and a young order of account 11 behind one of account 22, then a FOK and a limit
+  // of account 11 while the young one is protected, and one more once it is not
+  for (int i = 0; i < 5; i++) begin
+    void'(send_at(
+        1, new_order(ORD_LIMIT, SIDE_SELL, i, 2, 'h1000 * (i + 1) + 1, 150, 10), t + 10 * i
+    ));
+    void'(send_at(
+        0, new_order(ORD_LIMIT, SIDE_SELL, i, 1, 'h1000 * (i + 1) + 2, 150, 10), t + 10 * i + 5
+    ));
+  end
+  for (int i = 0; i < 5; i++)
+    void'(send_at(
+        0, new_order(ORD_LIMIT, SIDE_SELL, i, 1, 'h1000 * (i + 1) + 3, 150, 10), t + Dwell + 10 * i
+    ));
+  for (int i = 0; i < 5; i++)
+    void'(send_at(
+        2,
+        new_order(
+            ORD_FOK, SIDE_BUY, i, 3, 'h1000 * (i + 1) + 4, 150, 30
+        ),
+        t + Dwell + 100 + 10 * i
+    ));
+  for (int i = 0; i < 5; i++)
+    void'(send_at(
+        2,
+        new_order(
+            ORD_LIMIT, SIDE_BUY, i, 3, 'h1000 * (i + 1) + 5, 150, 30
+        ),
+        t + Dwell + 200 + 10 * i
+    ));
+  for (int i = 0; i < 5; i++)
+    void'(send_at(
+        2,
+        new_order(
+            ORD_LIMIT, SIDE_BUY, i, 3, 'h1000 * (i + 1) + 6, 150, 10
+        ),
+        t + 2 * Dwell + 10 * i
+    ));
+  drain();
+  for (int i = 0; i < 5; i++) begin
+    longint unsigned base = 'h1000 * (i + 1);
+    cancel_each(0, 1, i, SIDE_SELL, {base + 2, base + 3});
+    cancel_each(2, 3, i, SIDE_BUY, {base + 5, base + 6});
+  end
+  drain_wheel();
+  expect_reason(RSN_STP, "stp mrt");
+  check_registers("stp mrt");
+endtask
+
+// ---------------------------------------------------------------------------
+// MASS CANCEL, DISCONNECT AND PURGE
+// ---------------------------------------------------------------------------
+function msg_fields_t mass_cancel(int side, int instrument, int session);
+  return msg_fields(MSG_MASS_CANCEL, 0, side, instrument, session, 0, 0, 0, 0);
+endfunction
+
+// Instrument 0 rejects, 1 defers and 2 has MRT off, with a 3,000 ns dwell. The first mass
+// cancel walks instrument 0's bids, which are fewer than the session's orders, the second
+// the session's list, and the third every instrument once the young order of instrument 0
+// is eligible and that of instrument 1 still has its cancel waiting.
+task test_mass_mixed();
+  localparam int Dwell = 3000;
+  longint unsigned t;
+  feature_start();
+  open_instrument(0, instrument_config(5, 10, 100, 200, 1000, Dwell, MRT_REJECT));
+  open_instrument(1, defer_config(Dwell));
+  open_instrument(2, default_config());
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'h10, 120, 10), t));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 1, 1, 'h11, 120, 10), t + 10));
+  void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, 0, 2, 'h20, 120, 10), t + 20));
+  void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, 1, 2, 'h21, 120, 10), t + 30));
+  void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, 1, 2, 'h22, 115, 10), t + 40));
+  void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, 1, 2, 'h23, 110, 10), t + 50));
+  void'(send_at(1, new_order(ORD_LIMIT, SIDE_SELL, 1, 2, 'h24, 180, 10), t + 60));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'h12, 120, 10), t + 2500));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 1, 1, 'h13, 120, 10), t + 2510));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 2, 1, 'h14, 130, 10), t + 2520));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, 'h15, 190, 10), t + 2530));
+  void'(send_at(0, mass_cancel(SIDE_BUY, 0, 1), t + Dwell + 5));
+  void'(send_at(0, mass_cancel(SIDE_BOTH, 1, 1), t + Dwell + 15));
+  void'(send_at(0, mass_cancel(SIDE_BOTH, 255, 1), t + 2500 + Dwell + 5));
+  drain_wheel();
+  expect_seen(RPT_MASS_SUMMARY, RSN_MASS_CANCEL, "mass mixed");
+  expect_seen(RPT_DEFERRED, RSN_MASS_CANCEL, "mass mixed");
+  expect_seen(RPT_CANCELLED, RSN_MASS_CANCEL, "mass mixed");
+  check_registers("mass mixed");
+endtask
+
+task test_mass_pending();
+  longint unsigned t;
+  feature_start();
+  open_instrument(0, defer_config(3000));
+  open_instrument(1, default_config());
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA1, 120, 10), t));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_SELL, 1, 1, 'hA2, 180, 10), t + 10));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), t + 100));
+  void'(send_at(0, mass_cancel(SIDE_BOTH, 255, 1), t + 200));
+  void'(send_at(0, mass_cancel(SIDE_BUY, 0, 1), t + 210));
+  drain_wheel();
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "mass pending");
+  check_registers("mass pending");
+endtask
+
+// Lane 3 dies with cancel-on-disconnect: session 9 entered first but session 4 goes first.
+// Lane 6 dies without it and keeps its orders.
+task test_lane_down();
+  longint unsigned t;
+  feature_start();
+  open_session(3, 4, 40);
+  open_session(3, 9, 90);
+  open_session(6, 2, 60);
+  open_session(5, 4, 50);
+  open_instrument(0, defer_config(3000));
+  open_instrument(2, default_config());
+  t = fresh_time(300);
+  void'(send_at(3, new_order(ORD_LIMIT, SIDE_BUY, 2, 9, 'h91, 120, 10), t));
+  void'(send_at(3, new_order(ORD_LIMIT, SIDE_SELL, 0, 9, 'h92, 180, 10), t + 10));
+  void'(send_at(3, new_order(ORD_LIMIT, SIDE_BUY, 0, 4, 'h41, 125, 10), t + 20));
+  void'(send_at(3, cancel_order(SIDE_BUY, 0, 4, 'h41), t + 30));
+  void'(send_at(3, new_order(ORD_LIMIT, SIDE_BUY, 2, 4, 'h42, 120, 10), t + 40));
+  void'(send_at(5, new_order(ORD_LIMIT, SIDE_BUY, 2, 4, 'h51, 120, 10), t + 50));
+  void'(send_at(6, new_order(ORD_LIMIT, SIDE_SELL, 2, 2, 'h61, 170, 10), t + 60));
+  drain();
+
+  reg_write(RegCancelOnDisconnect, 32'h08);
+  reg_write(RegLaneTimeout, 2000);
+  kill_lane(3, 1);
+  kill_lane(6, 0);
+  reg_write(RegLaneTimeout, 32'hFFFF_FFFF);
+  drain();
+  expect_seen(RPT_MASS_SUMMARY, RSN_DISCONNECT, "lane down");
+  if (model.resting_count() != 2) tb_error("lane down: lanes 5 and 6 should keep their orders");
+
+  // both lanes come back, and their sessions still trade
+  heartbeat_enable[3] = 1;
+  heartbeat_enable[6] = 1;
+  repeat (200) @(posedge vif.clk);
+  post(3, new_order(ORD_LIMIT, SIDE_BUY, 2, 4, 'h43, 170, 10));
+  post(5, cancel_order(SIDE_BUY, 2, 4, 'h51));
+  drain_wheel();
+  expect_seen(RPT_DEFER_LATE, 0, "lane down");
+  check_registers("lane down");
+endtask
+
+task test_session_down_cancel();
+  longint unsigned t;
+  feature_start();
+  open_instrument(0, defer_config(3000));
+  open_instrument(2, default_config());
+  t = fresh_time(300);
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 2, 1, 'hA1, 120, 10), t));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, 'hA2, 180, 10), t + 10));
+  void'(send_at(0, cancel_order(SIDE_SELL, 0, 1, 'hA2), t + 20));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA3, 115, 10), t + 30));
+  void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, 2, 2, 'hB1, 110, 10), t + 40));
+  void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, 0, 2, 'hB2, 105, 10), t + 50));
+  admin(ADM_SESSION_DOWN, 0, 0, 0, 1, 0, 1);
+  post(0, new_order(ORD_LIMIT, SIDE_BUY, 2, 1, 'hA4, 120, 10));  // SESSION_CLOSED
+
+  // without the flag the orders stay and still trade, then the flag cancels the rest
+  admin(ADM_SESSION_DOWN, 0, 0, 1, 2);
+  post(2, new_order(ORD_IOC, SIDE_SELL, 2, 3, 'hC1, 110, 10));
+  admin(ADM_SESSION_DOWN, 0, 0, 1, 2, 0, 1);
+  admin(ADM_SESSION_UP, 0, 0, 0, 1);
+  post(0, new_order(ORD_LIMIT, SIDE_BUY, 2, 1, 'hA4, 120, 10));
+  post(0, cancel_order(SIDE_BUY, 2, 1, 'hA4));
+  drain_wheel();
+  expect_seen(RPT_CANCELLED, RSN_DISCONNECT, "session down");
+  expect_seen(RPT_DEFER_LATE, 0, "session down");
+  if (model.resting_count() != 0) tb_error("session down: orders left");
+  check_registers("session down");
+endtask
+
+// Halts with purge while random traffic runs on every lane; the halted instrument rejects
+// new orders until it is continuous again.
+task test_purge_mid();
+  amp_random_flow flow = new(seed * 29);
+  amp_rng rng = new(seed * 31);
+  start_run(HoldWindowMin, 3000);
+  random_setup(flow);
+  flow.corrupt_percent = 4;
+  rpt_bp_mode = 1;
+  rpt_bp_percent = 70;
+  fork
+    random_traffic(flow, 3000, rng);
+    begin
+      repeat (3000) @(posedge vif.clk);
+      admin_in_traffic(admin_cmd(ADM_STATE, 0, TS_HALTED, 0, 0, 0, 0, 1));
+      repeat (1500) @(posedge vif.clk);
+      admin_in_traffic(admin_cmd(ADM_STATE, 1, TS_HALTED, 0, 0, 0, 0, 1));
+      admin_in_traffic(admin_cmd(ADM_STATE, 2, TS_HALTED, 0, 0, 0));
+      repeat (1500) @(posedge vif.clk);
+      admin_in_traffic(admin_cmd(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0));
+      admin_in_traffic(admin_cmd(ADM_STATE, 2, TS_CONTINUOUS, 0, 0, 0));
+      repeat (1000) @(posedge vif.clk);
+      admin_in_traffic(admin_cmd(ADM_STATE, 2, TS_HALTED, 0, 0, 0, 0, 1));
+    end
+  join
+  drain(1_000_000);
+  $display("purge in traffic: %0d events, %0d fills, %0d purge cancels", model.events_done,
+           model.fills_done, model.reason_count.exists(RSN_PURGE
+           ) ? model.reason_count[RSN_PURGE] : 0);
+  expect_reason(RSN_PURGE, "purge");
+  check_registers("purge");
+endtask
+
+// Defer mode and self-trade prevention on three of four instruments, sessions that share
+// accounts across lanes, and a share of mass cancels, with 256 ns buckets.
+task test_random_defer();
+  amp_random_flow flow = new(seed * 37);
+  amp_rng rng = new(seed * 43);
+  int frames = 4000;
+  int deferred;
+  void'($value$plusargs("frames=%d", frames));
+  start_run(HoldWindowMin + rng.below(200), 3000);
+  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 8);
+  for (int l = 0; l < NumLanes; l++) begin
+    open_session(l, 1, 100 + l % 3);
+    open_session(l, 2, 100 + (l + 1) % 4);
+    lane_session(l, 3, 1, 300 + l);  // closed in the engine
+    flow.sessions[l] = {1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 3};
+  end
+  open_instrument(0, default_config());
+  open_instrument(1, stp_config(MRT_DEFER, 300, STP_RESTING));
+  open_instrument(2, stp_config(MRT_REJECT, 300, STP_BOTH));
+  open_instrument(3, stp_config(MRT_DEFER, 700, STP_AGGRESSOR));
+  flow.instruments = 4;
+  flow.mass_percent = 3;
+  flow.corrupt_percent = 6;
+  foreach (beat_gap_percent[l]) beat_gap_percent[l] = 10;
+  rpt_bp_mode = 1;
+  rpt_bp_percent = 60;
+  md_bp_mode = 2;
+  md_bp_percent = 90;
+  random_traffic(flow, frames, rng);
+  drain_wheel();
+  deferred = report_kinds.exists(RPT_DEFERRED * 256) ? report_kinds[RPT_DEFERRED*256] : 0;
+  $display("random defer: %0d events, %0d fills, %0d engine reports, %0d deferred",
+           model.events_done, model.fills_done, engine_reports_seen, deferred);
+  expect_seen(RPT_DEFERRED, 0, "random defer");
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "random defer");
+  expect_seen(RPT_MASS_SUMMARY, RSN_MASS_CANCEL, "random defer");
+  expect_reason(RSN_STP, "random defer");
+  check_registers("random defer");
+endtask
+
+// 4,096 deferred cancels fill the wheel in 65,536 ns buckets, the next is refused and a mass
+// cancel keeps its young order. The test then waits out the 15-bucket dwell.
+task test_wheel_full();
+  localparam int Shift = 16;
+  int per_lane = WheelEntries / NumLanes;
+  start_run(HoldWindowMin, 100_000);
+  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, Shift);
+  for (int l = 0; l < NumLanes; l++) open_session(l, 1, l);
+  open_instrument(0, defer_config(15 << Shift));
+  for (int l = 0; l < NumLanes; l++)
+    for (int n = 0; n < per_lane; n++)
+      void'(send(
+          l, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'h10000 * (l + 1) + n, 100 + 5 * (n % 16), 10)
+      ));
+  void'(send(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, 'hFFFF, 200, 10)));
+  for (int l = 0; l < NumLanes; l++)
+    for (int n = 0; n < per_lane; n++)
+      void'(send(l, cancel_order(SIDE_BUY, 0, 1, 'h10000 * (l + 1) + n)));
+  post(0, cancel_order(SIDE_SELL, 0, 1, 'hFFFF));
+  post(0, mass_cancel(SIDE_BOTH, 255, 1));
+  drain(1_000_000);
+  expect_reason(RSN_WHEEL_FULL, "wheel full");
+  if (model.wheel.size() != WheelEntries) tb_error("wheel full: the wheel is not full");
+  admin(ADM_STATE, 0, TS_HALTED, 0, 0, 0, 0, 1);
+  drain_wheel(10_000_000);
+  expect_seen(RPT_DEFER_LATE, 0, "wheel full");
+  check_registers("wheel full");
+endtask
+
+// ---------------------------------------------------------------------------
 // DISPATCH
 // ---------------------------------------------------------------------------
 task run_test(string name);
@@ -995,6 +1626,25 @@ task run_test(string name);
     "perf_corrupt": test_perf_throughput(25);
     "perf_latency": test_perf_latency();
     "perf_release": test_perf_release();
+    "defer_late": test_defer_late();
+    "defer_reuse": test_defer_reuse();
+    "defer_dwell_edge": test_defer_dwell_edge();
+    "defer_wheel_turn": test_defer_wheel_turn();
+    "defer_jump": test_defer_jump();
+    "defer_time_event": test_defer_time_event();
+    "cancel_pending": test_cancel_pending();
+    "shift_wheel": test_shift_wheel();
+    "stp_modes": test_stp_modes();
+    "stp_replace": test_stp_replace();
+    "stp_fok": test_stp_fok();
+    "stp_mrt": test_stp_mrt();
+    "mass_mixed": test_mass_mixed();
+    "mass_pending": test_mass_pending();
+    "lane_down": test_lane_down();
+    "session_down_cancel": test_session_down_cancel();
+    "purge_mid": test_purge_mid();
+    "random_defer": test_random_defer();
+    "wheel_full": test_wheel_full();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -130,3 +130,103 @@ TESTS += top_random_wide_pnr
 top_random_wide_pnr_TOP  := amp_top_tb
 top_random_wide_pnr_F    := dv/top/top_tb_pnr.f
 top_random_wide_pnr_ARGS := +seed=5 +test=random +wide
+
+TESTS += top_defer_late
+top_defer_late_TOP  := amp_top_tb
+top_defer_late_F    := dv/top/top_tb.f
+top_defer_late_ARGS := +seed=1 +test=defer_late
+
+TESTS += top_defer_reuse
+top_defer_reuse_TOP  := amp_top_tb
+top_defer_reuse_F    := dv/top/top_tb_pnr.f
+top_defer_reuse_ARGS := +seed=1 +test=defer_reuse
+
+TESTS += top_defer_dwell_edge
+top_defer_dwell_edge_TOP  := amp_top_tb
+top_defer_dwell_edge_F    := dv/top/top_tb.f
+top_defer_dwell_edge_ARGS := +seed=1 +test=defer_dwell_edge
+
+TESTS += top_defer_wheel_turn
+top_defer_wheel_turn_TOP  := amp_top_tb
+top_defer_wheel_turn_F    := dv/top/top_tb.f
+top_defer_wheel_turn_ARGS := +seed=1 +test=defer_wheel_turn
+
+TESTS += top_defer_jump
+top_defer_jump_TOP  := amp_top_tb
+top_defer_jump_F    := dv/top/top_tb.f
+top_defer_jump_ARGS := +seed=1 +test=defer_jump
+
+TESTS += top_defer_time_event
+top_defer_time_event_TOP  := amp_top_tb
+top_defer_time_event_F    := dv/top/top_tb.f
+top_defer_time_event_ARGS := +seed=1 +test=defer_time_event
+
+TESTS += top_cancel_pending
+top_cancel_pending_TOP  := amp_top_tb
+top_cancel_pending_F    := dv/top/top_tb.f
+top_cancel_pending_ARGS := +seed=1 +test=cancel_pending
+
+TESTS += top_shift_wheel
+top_shift_wheel_TOP  := amp_top_tb
+top_shift_wheel_F    := dv/top/top_tb.f
+top_shift_wheel_ARGS := +seed=1 +test=shift_wheel
+
+TESTS += top_stp_modes
+top_stp_modes_TOP  := amp_top_tb
+top_stp_modes_F    := dv/top/top_tb.f
+top_stp_modes_ARGS := +seed=1 +test=stp_modes
+
+TESTS += top_stp_replace
+top_stp_replace_TOP  := amp_top_tb
+top_stp_replace_F    := dv/top/top_tb.f
+top_stp_replace_ARGS := +seed=1 +test=stp_replace
+
+TESTS += top_stp_fok
+top_stp_fok_TOP  := amp_top_tb
+top_stp_fok_F    := dv/top/top_tb.f
+top_stp_fok_ARGS := +seed=1 +test=stp_fok
+
+TESTS += top_stp_mrt
+top_stp_mrt_TOP  := amp_top_tb
+top_stp_mrt_F    := dv/top/top_tb.f
+top_stp_mrt_ARGS := +seed=1 +test=stp_mrt
+
+TESTS += top_mass_mixed
+top_mass_mixed_TOP  := amp_top_tb
+top_mass_mixed_F    := dv/top/top_tb.f
+top_mass_mixed_ARGS := +seed=1 +test=mass_mixed
+
+TESTS += top_mass_pending
+top_mass_pending_TOP  := amp_top_tb
+top_mass_pending_F    := dv/top/top_tb.f
+top_mass_pending_ARGS := +seed=1 +test=mass_pending
+
+TESTS += top_lane_down
+top_lane_down_TOP  := amp_top_tb
+top_lane_down_F    := dv/top/top_tb.f
+top_lane_down_ARGS := +seed=1 +test=lane_down
+
+TESTS += top_session_down_cancel
+top_session_down_cancel_TOP  := amp_top_tb
+top_session_down_cancel_F    := dv/top/top_tb.f
+top_session_down_cancel_ARGS := +seed=1 +test=session_down_cancel
+
+TESTS += top_purge_mid
+top_purge_mid_TOP  := amp_top_tb
+top_purge_mid_F    := dv/top/top_tb.f
+top_purge_mid_ARGS := +seed=1 +test=purge_mid
+
+TESTS += top_random_defer
+top_random_defer_TOP  := amp_top_tb
+top_random_defer_F    := dv/top/top_tb.f
+top_random_defer_ARGS := +seed=1 +test=random_defer
+
+TESTS += top_wheel_full
+top_wheel_full_TOP  := amp_top_tb
+top_wheel_full_F    := dv/top/top_tb.f
+top_wheel_full_ARGS := +seed=1 +test=wheel_full
+
+TESTS += top_random_defer_seed2
+top_random_defer_seed2_TOP  := amp_top_tb
+top_random_defer_seed2_F    := dv/top/top_tb.f
+top_random_defer_seed2_ARGS := +seed=2 +test=random_defer
