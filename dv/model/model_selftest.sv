@@ -897,13 +897,13 @@ module amp_model_selftest;
     order(0, MSG_CANCEL, 0, 0, 1, 'hF2, 0, 0);
     expect_rpt(RPT_ACK_CANCEL, 0, 0, 0, 0, 1, 'hF2, 130, 10, 0, 0, 0, "dwell cancels");
     expect_md(MD_LEVEL, 0, 0, 130, 10, 1, "level F2 gone");
+    // a rejected message on the boundary makes it due too
     now_ts = 112_630;
-    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hB4, 100, 10);
+    order(1, MSG_CANCEL, 0, 0, 2, 'hB4, 0, 0);
     expect_rpt_at(cancel_f, 112_640, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hF1, 130, 10, 0, 0,
                   0, "fire F1 on the boundary");
     expect_md_at(cancel_f, MD_LEVEL, 0, 0, 130, 0, 0, "level F1 fired");
-    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 1, 2, 'hB4, 100, 10, 10, 0, 0, "ack B4");
-    expect_md(MD_LEVEL, 0, 0, 100, 10, 1, "level B4");
+    expect_rpt(RPT_REJECT, RSN_UNKNOWN_ID, 0, 0, 1, 2, 'hB4, 0, 0, 0, 0, 0, "reject B4");
     expect_quiet("dwell edge");
 
     // a 15-bucket dwell entered just after a boundary falls due 16 buckets on
