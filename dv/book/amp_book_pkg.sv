@@ -50,6 +50,8 @@ package amp_book_pkg;
     int              last_reports;  // model reports of the event sent last
     int              last_md;
     longint unsigned last_seq;
+    int              wheel_pending;  // deferred cancels the model has not fired yet
+    int              session_account[int];  // accounts shared between sessions, by lane * 1024 + session
 
     longint unsigned cycle = 0;
     longint unsigned idle_cycles = 0;
@@ -126,6 +128,9 @@ package amp_book_pkg;
         RPT_FILL: return "F";
         RPT_CANCELLED: return "C";
         RPT_REJECT: return "J";
+        RPT_DEFERRED: return "D";
+        RPT_DEFER_LATE: return "Z";
+        RPT_MASS_SUMMARY: return "S";
         RPT_ADMIN: return "M";
         default: return "?";
       endcase
@@ -269,10 +274,18 @@ package amp_book_pkg;
       return now_ts;
     endfunction
 
-    // The model runs at once, and the engine's items are owed in the same order.
+    function bit is_fire(rpt_rec_t rec);
+      return rec.rtype == RPT_DEFER_LATE || (rec.rtype == RPT_CANCELLED && rec.reason == RSN_DEFERRED);
+    endfunction
+
+    // The model runs at once, and the engine's items are owed in the same order. Deferred cancels
+    // that the event makes due come first, each on its own with the number of its cancel message.
     function void send(event_t e);
       longint unsigned reports_before = model.rpt_seq;
       longint unsigned md_before = model.md_seq;
+      int first_rpt = model.exp_rpt.size();
+      int fire_reports = 0;
+      int fire_md = 0;
       e.seq = seq_t'(seq_next);
       seq_next++;
       ev_text[e.seq] = ev_string(e);
@@ -280,13 +293,31 @@ package amp_book_pkg;
       last_reports = int'(model.rpt_seq - reports_before);
       last_md = int'(model.md_seq - md_before);
       last_seq = e.seq;
-      if (last_reports + last_md != 0) owed.push_back('{seq: e.seq, reports: last_reports, md: last_md});
+      for (int r = first_rpt; r < model.exp_rpt.size(); r++) begin
+        rpt_rec_t rec = model.exp_rpt[r];
+        if (rec.rtype == RPT_DEFERRED) wheel_pending++;
+        if (is_fire(rec)) wheel_pending--;
+        if (fire_reports == r - first_rpt && is_fire(rec)) begin
+          int md = (rec.rtype == RPT_CANCELLED) ? 1 : 0;
+          owed.push_back('{seq: rec.event_seq, reports: 1, md: md});
+          fire_reports++;
+          fire_md += md;
+        end
+      end
+      if (last_reports + last_md != fire_reports + fire_md)
+        owed.push_back('{seq: e.seq, reports: last_reports - fire_reports, md: last_md - fire_md});
       ev_queue.push_back(e);
       if (verbose) $display("send %s", ev_text[e.seq]);
     endfunction
 
     function account_t account_of(int lane, int session);
+      if (session_account.exists(lane * 1024 + session)) return account_t'(session_account[lane*1024+session]);
       return account_t'(lane * 1024 + session + 1);
+    endfunction
+
+    // the second session trades under the account of the first
+    function void share_account(int lane, int session, int owner_lane, int owner_session);
+      session_account[lane*1024+session] = account_of(owner_lane, owner_session);
     endfunction
 
     function event_t message(msg_type_e kind, int lane, int session, int instrument, int side,
@@ -323,9 +354,18 @@ package amp_book_pkg;
       send(message(MSG_REPLACE, lane, session, instrument, side, ORD_LIMIT, coid, price, qty));
     endfunction
 
-    // Admin events carry the last released timestamp.
-    function void admin(admin_op_e op, int instrument, trading_state_e state, int lane,
-                                  int session, int shift);
+    function void mass_cancel(int lane, int session, int instrument, int side);
+      send(message(MSG_MASS_CANCEL, lane, session, instrument, side, ORD_LIMIT, 0, 0, 0));
+    endfunction
+
+    // Admin and lane-down events carry the last released timestamp, which advance_to moves on.
+    function void advance_to(longint unsigned ts);
+      at(ts);
+      void'(message_ts());
+    endfunction
+
+    function void admin(admin_op_e op, int instrument, trading_state_e state, int lane, int session, int shift,
+                        bit purge = 1'b0, bit cancel = 1'b0);
       event_t e = '0;
       e.kind = EV_ADMIN;
       e.ts = now_ts;
@@ -337,6 +377,16 @@ package amp_book_pkg;
       e.admin.lane = 3'(lane);
       e.admin.session = session_t'(session);
       e.admin.shift = bucket_shift_t'(shift);
+      e.admin.purge = purge;
+      e.admin.cancel = cancel;
+      send(e);
+    endfunction
+
+    function void lane_down(int lane);
+      event_t e = '0;
+      e.kind = EV_LANE_DOWN;
+      e.ts   = now_ts;
+      e.lane = lane_t'(lane);
       send(e);
     endfunction
 
@@ -356,8 +406,12 @@ package amp_book_pkg;
       admin(ADM_SESSION_UP, 0, TS_HALTED, lane, session, 0);
     endfunction
 
-    function void close_session(int lane, int session);
-      admin(ADM_SESSION_DOWN, 0, TS_HALTED, lane, session, 0);
+    function void close_session(int lane, int session, bit cancel = 1'b0);
+      admin(ADM_SESSION_DOWN, 0, TS_HALTED, lane, session, 0, 1'b0, cancel);
+    endfunction
+
+    function void halt_and_purge(int instrument);
+      admin(ADM_STATE, instrument, TS_HALTED, 0, 0, 0, 1'b1);
     endfunction
 
     function int price_of(int instrument, int level);
@@ -414,6 +468,62 @@ package amp_book_pkg;
       expect_true(rec.rtype == RPT_CANCELLED && rec.reason == reason && rec.qty == qty && rec.leaves == 0,
                   $sformatf("%s: model ends with %s, expected CANCELLED %s qty %0d", label,
                             rpt_string(rec), reason.name(), qty));
+    endfunction
+
+    function longint unsigned bucket_of(longint unsigned ts);
+      return ts >> model.bucket_shift;
+    endfunction
+
+    function longint unsigned bucket_ts(longint unsigned bucket);
+      return bucket << model.bucket_shift;
+    endfunction
+
+    // start of the bucket in which a cancel deferred on an order of that entry time takes effect
+    function longint unsigned due_ts(longint unsigned entry_ts, int unsigned dwell);
+      return bucket_ts((entry_ts + dwell + (longint'(1) << model.bucket_shift) - 1) >> model.bucket_shift);
+    endfunction
+
+    // report index: a deferred cancel that took effect, or that found its order gone
+    function void expect_fire(string label, int index, longint unsigned coid, bit late, longint unsigned due,
+                              longint unsigned cancel_seq);
+      rpt_rec_t rec = last_rpt(index);
+      bit kind_ok = late ? rec.rtype == RPT_DEFER_LATE : rec.rtype == RPT_CANCELLED && rec.reason == RSN_DEFERRED;
+      string text = $sformatf("%s: model report %0d is %s", label, index, rpt_string(rec));
+      text = {text, $sformatf(", expected the cancel of %0h from seq %0d at %0d", coid, cancel_seq, due)};
+      expect_true(kind_ok && rec.coid == coid && rec.ts == due && rec.event_seq == cancel_seq, text);
+    endfunction
+
+    function void expect_stp(string label, int index, longint unsigned coid);
+      rpt_rec_t rec = last_rpt(index);
+      string text = $sformatf("%s: model report %0d is %s", label, index, rpt_string(rec));
+      text = {text, $sformatf(", expected an STP cancel of %0h", coid)};
+      expect_true(rec.rtype == RPT_CANCELLED && rec.reason == RSN_STP && rec.coid == coid, text);
+    endfunction
+
+    function void expect_summary(string label, reason_e reason, int cancelled, int deferred, int kept, int skipped);
+      rpt_rec_t rec = last_rpt(last_reports - 1);
+      bit counts_ok = rec.aux == cancelled && rec.qty == deferred && rec.leaves == kept && rec.filled == skipped;
+      string text = $sformatf("%s: model ends with %s", label, rpt_string(rec));
+      text = {text, $sformatf(", expected %s %0d %0d %0d %0d", reason.name(), cancelled, deferred, kept, skipped)};
+      expect_true(rec.rtype == RPT_MASS_SUMMARY && rec.reason == reason && counts_ok, text);
+    endfunction
+
+    // client order IDs of the orders the last event's walk cancelled or deferred, in report order
+    function void expect_walk(string label, longint unsigned coids[$]);
+      longint unsigned seen[$];
+      string text = "";
+      bit same;
+      for (int i = 0; i < last_reports; i++) begin
+        rpt_rec_t rec = last_rpt(i);
+        if ((rec.rtype == RPT_CANCELLED || rec.rtype == RPT_DEFERRED) && rec.event_seq == last_seq)
+          seen.push_back(rec.coid);
+      end
+      same = (seen.size() == coids.size());
+      foreach (seen[i]) begin
+        text = {text, $sformatf(" %0h", seen[i])};
+        if (same && seen[i] != coids[i]) same = 1'b0;
+      end
+      expect_true(same, $sformatf("%s: model walks%s", label, text));
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -504,6 +614,11 @@ package amp_book_pkg;
       return make_cfg(1, 1, 1000, NumLevels, 1_000_000, 0, MRT_OFF);
     endfunction
 
+    // level and price are the same number
+    function instr_cfg_t open_cfg();
+      return make_cfg(1, 1, 0, NumLevels, 1000, 0, MRT_OFF);
+    endfunction
+
     task commit(int instrument, instr_cfg_t cfg, commit_status_e status);
       drain();
       write_shadow(instrument, cfg);
@@ -533,6 +648,8 @@ package amp_book_pkg;
       vif.shadow_rd_field = '0;
       ev_queue.delete();
       owed.delete();
+      session_account.delete();
+      wheel_pending = 0;
       model.reset();
       now_ts = ts_base;
       seq_next = seq_base;
@@ -1677,6 +1794,1059 @@ package amp_book_pkg;
       end
     endtask
 
+    // ---------------------------------------------------------------------------
+    // DEFERRED CANCELS
+    // ---------------------------------------------------------------------------
+    function instr_cfg_t defer_cfg(int unsigned dwell);
+      return make_cfg(1, 1, 0, 512, 1000, dwell, MRT_DEFER);
+    endfunction
+
+    function instr_cfg_t with_stp(instr_cfg_t cfg, stp_mode_e mode);
+      cfg.stp_mode = mode;
+      return cfg;
+    endfunction
+
+    // cancel of a young order that the model defers; gives the cancel's sequence number
+    function longint unsigned defer(int lane, int session, int instrument, int side, longint unsigned coid);
+      cancel(lane, session, instrument, side, coid);
+      expect_kinds($sformatf("cancel of young order %0h", coid), "D/");
+      return last_seq;
+    endfunction
+
+    task test_defer();
+      rpt_rec_t rec;
+      longint unsigned t;
+      longint unsigned b;
+      longint unsigned due;
+      longint unsigned late_due;
+      longint unsigned seqs[8];
+      start_instrument(0, defer_cfg(3000));
+      start_instrument(1, open_cfg());
+      start_instrument(2, defer_cfg(15 * 1024));
+      open_session(0, 1);
+      open_session(1, 1);
+
+      // at the dwell the cancel acts, one ns before it waits for its due bucket
+      t = bucket_ts(bucket_of(now_ts) + 4) + 100;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h1, 300, 50);
+      at(t + 3000);
+      cancel(0, 1, 0, Sell, 'h1);
+      expect_kinds("cancel at exactly the dwell", "X/L");
+      t = bucket_ts(bucket_of(now_ts) + 2) + 5;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h2, 300, 50);
+      at(t + 100);
+      replace(0, 1, 0, Sell, 'h2, 300, 40);
+      expect_reject("young replace in defer mode", RSN_MRT);
+      at(t + 2999);
+      seqs[0] = defer(0, 1, 0, Sell, 'h2);
+      rec = last_rpt(0);
+      expect_true(rec.reason == 0 && rec.qty == 50 && rec.price == 300 && rec.coid == 'h2,
+                  "DEFERRED carries the fields of ACK_CANCEL");
+      due = due_ts(t, 3000);
+      expect_true(t + 3000 < due, "eligible before the due bucket");
+
+      // the order is eligible but its cancel waits
+      at(t + 3000);
+      cancel(0, 1, 0, Sell, 'h2);
+      expect_reject("cancel of an eligible order with a cancel pending", RSN_CANCEL_PENDING);
+      replace(0, 1, 0, Sell, 'h2, 300, 40);
+      expect_reject("replace with a cancel pending", RSN_CANCEL_PENDING);
+      replace(0, 1, 0, Buy, 'h2, 300, 40);
+      expect_reject("replace on the wrong side with a cancel pending", RSN_MISMATCH);
+      replace(0, 1, 0, Sell, 'h2, 300, 0);
+      expect_reject("replace to zero with a cancel pending", RSN_QTY_ZERO);
+      cancel(0, 1, 1, Sell, 'h2);
+      expect_reject("cancel on the wrong instrument with a cancel pending", RSN_MISMATCH);
+      at(due - 1);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h3, 301, 20);
+      expect_kinds("add in the bucket before the due one", "A/L");
+      at(due);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h4, 302, 20);
+      expect_kinds("add at the start of the due bucket", "CA/LL");
+      expect_fire("deferred cancel ahead of the add", 0, 'h2, 0, due, seqs[0]);
+      expect_qty("deferred cancel", 0, 50, 0, 0);
+      at(due + 3000);
+      cancel(0, 1, 0, Sell, 'h3);
+      cancel(0, 1, 0, Sell, 'h4);
+      expect_kinds("cancel of an old order", "X/L");
+
+      // the order fills first: completely, then in part
+      t = bucket_ts(bucket_of(now_ts) + 2) + 10;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h5, 310, 40);
+      seqs[0] = defer(0, 1, 0, Sell, 'h5);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h6, 311, 40);
+      seqs[1] = defer(0, 1, 0, Sell, 'h6);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h7, 310, 40);
+      expect_kinds("fill of an order with a cancel pending", "AFF/TL");
+      add(1, 1, 0, Buy, ORD_IOC, 'h8, 311, 15);
+      expect_kinds("part fill of an order with a cancel pending", "AFF/TL");
+      due = due_ts(t, 3000);
+      expect_true(due_ts(t + 20, 3000) == due, "both cancels due in one bucket");
+      time_event(due);
+      expect_kinds("late and taking cancels in deferral order", "ZC/L");
+      expect_fire("cancel of a filled order", 0, 'h5, 1, due, seqs[0]);
+      rec = last_rpt(0);
+      expect_true(rec.lane == 0 && rec.session == 1 && rec.instrument == 0 && rec.side == Sell,
+                  "DEFER_LATE names the cancel and the order's instrument and side");
+      expect_fire("cancel of a part-filled order", 1, 'h6, 0, due, seqs[1]);
+      expect_qty("cancel of a part-filled order", 1, 25, 0, 15);
+      cancel(0, 1, 0, Sell, 'h6);
+      expect_reject("cancel after the deferred cancel", RSN_UNKNOWN_ID);
+
+      // one jump of engine time makes three buckets due
+      b = bucket_of(now_ts) + 3;
+      t = bucket_ts(b);
+      at(t + 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h10, 320, 10);
+      at(t + 1030);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h11, 321, 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h12, 322, 10);
+      seqs[0] = defer(0, 1, 0, Sell, 'h12);
+      seqs[1] = defer(0, 1, 0, Sell, 'h11);
+      seqs[2] = defer(0, 1, 0, Sell, 'h10);
+      at(t + 2100);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h13, 323, 10);
+      seqs[3] = defer(0, 1, 0, Sell, 'h13);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h14, 200, 10);
+      seqs[4] = defer(0, 1, 0, Buy, 'h14);
+      add(1, 1, 0, Sell, ORD_IOC, 'h15, 200, 10);
+      expect_kinds("fill of the bid with a cancel pending", "AFF/TL");
+      expect_true(due_ts(t + 10, 3000) == bucket_ts(b + 3), "first cancel due three buckets on");
+      expect_true(due_ts(t + 1030, 3000) == bucket_ts(b + 4), "next two due four buckets on");
+      expect_true(due_ts(t + 2100, 3000) == bucket_ts(b + 5), "last two due five buckets on");
+      at(bucket_ts(b + 8) + 5);
+      add(1, 1, 1, Buy, ORD_LIMIT, 'h16, 100, 10);
+      expect_kinds("add after a jump over three due buckets", "CCCCZA/LLLLL");
+      expect_fire("oldest due bucket first", 0, 'h10, 0, bucket_ts(b + 3), seqs[2]);
+      expect_fire("deferral order within a bucket", 1, 'h12, 0, bucket_ts(b + 4), seqs[0]);
+      expect_fire("deferral order within a bucket", 2, 'h11, 0, bucket_ts(b + 4), seqs[1]);
+      expect_fire("third bucket", 3, 'h13, 0, bucket_ts(b + 5), seqs[3]);
+      expect_fire("third bucket, order filled", 4, 'h14, 1, bucket_ts(b + 5), seqs[4]);
+      cancel(1, 1, 1, Buy, 'h16);
+
+      // time events alone
+      t = now_ts + 7;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h20, 330, 10);
+      seqs[0] = defer(0, 1, 0, Sell, 'h20);
+      due = due_ts(t, 3000);
+      time_event(due - 1);
+      expect_kinds("time event one ns before the due bucket", "/");
+      time_event(due);
+      expect_kinds("time event at the due bucket", "C/L");
+      expect_fire("deferred cancel made due by a time event", 0, 'h20, 0, due, seqs[0]);
+      time_event(due + 5000);
+      expect_kinds("time event with an empty wheel", "/");
+
+      // dwell of 15 buckets, entry just after a boundary: due 16 buckets on, in the deferral's own slot
+      b = bucket_of(now_ts) + 2;
+      at(bucket_ts(b) + 1);
+      add(0, 1, 2, Sell, ORD_LIMIT, 'h30, 300, 10);
+      at(bucket_ts(b) + 2);
+      seqs[0] = defer(0, 1, 2, Sell, 'h30);
+      expect_true(due_ts(bucket_ts(b) + 1, 15 * 1024) == bucket_ts(b + 16), "due one wheel turn on");
+      for (int k = 1; k < 16; k++) begin
+        time_event(bucket_ts(b + k) + 500);
+        expect_kinds($sformatf("time event %0d buckets after the deferral", k), "/");
+      end
+      at(bucket_ts(b + 15) + 1000);
+      cancel(0, 1, 2, Sell, 'h30);
+      expect_reject("cancel at the end of the fifteenth bucket", RSN_CANCEL_PENDING);
+      at(bucket_ts(b + 16));
+      add(1, 1, 1, Buy, ORD_LIMIT, 'h31, 100, 10);
+      expect_kinds("add at the start of the sixteenth bucket", "CA/LL");
+      expect_fire("cancel one wheel turn on", 0, 'h30, 0, bucket_ts(b + 16), seqs[0]);
+      cancel(1, 1, 1, Buy, 'h31);
+
+      // the same, reached by single jumps of 15, 16 and 17 buckets
+      for (int jump = 15; jump <= 17; jump++) begin
+        b = bucket_of(now_ts) + 2;
+        at(bucket_ts(b) + 1);
+        add(0, 1, 2, Buy, ORD_LIMIT, 'h40 + jump, 100, 10);
+        at(bucket_ts(b) + 2);
+        seqs[0] = defer(0, 1, 2, Buy, 'h40 + jump);
+        time_event(bucket_ts(b + jump) + 1023 * (jump == 15));
+        if (jump == 15) begin
+          expect_kinds("jump to the last ns of the fifteenth bucket", "/");
+          time_event(bucket_ts(b + 16));
+        end
+        expect_kinds($sformatf("jump of %0d buckets", jump), "C/L");
+        expect_fire("cancel one wheel turn on", 0, 'h40 + jump, 0, bucket_ts(b + 16), seqs[0]);
+      end
+
+      // entry in the last ns of a bucket, cancel just after the next boundary
+      b = bucket_of(now_ts) + 2;
+      at(bucket_ts(b) - 1);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h50, 101, 10);
+      at(bucket_ts(b) + 1);
+      seqs[0] = defer(0, 1, 2, Buy, 'h50);
+      due = due_ts(bucket_ts(b) - 1, 15 * 1024);
+      expect_true(due == bucket_ts(b + 15), "due fifteen buckets on");
+      time_event(due - 1);
+      expect_kinds("one ns before the due bucket", "/");
+      time_event(due);
+      expect_kinds("start of the due bucket", "C/L");
+      expect_fire("cancel fifteen buckets on", 0, 'h50, 0, due, seqs[0]);
+
+      // bucket shift with a cancel waiting and the book empty (DR-6)
+      t = now_ts + 3;
+      at(t);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h60, 340, 10);
+      seqs[0]  = defer(0, 1, 0, Sell, 'h60);
+      late_due = due_ts(t, 3000);
+      add(1, 1, 0, Buy, ORD_IOC, 'h61, 340, 10);
+      expect_kinds("fill of the only resting order", "AFF/TL");
+      expect_true(model.orders.num() == 0 && wheel_pending == 1, "book empty, one cancel waiting");
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 5);
+      expect_status("bucket shift 5 with a cancel waiting", CMT_BAD_SHIFT);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_status("bucket shift with a cancel waiting", CMT_WHEEL_NOT_EMPTY);
+      add(1, 1, 1, Buy, ORD_LIMIT, 'h62, 100, 10);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_status("bucket shift with an order resting and a cancel waiting", CMT_BOOK_NOT_EMPTY);
+      cancel(1, 1, 1, Buy, 'h62);
+      check_state("bucket shift refused");
+      advance_to(late_due);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_kinds("bucket shift stamped in the due bucket", "ZM/");
+      expect_fire("cancel due before the bucket shift", 0, 'h60, 1, late_due, seqs[0]);
+      expect_true((last_rpt(1).aux >> 24) == CMT_OK, "bucket shift after the wheel emptied");
+      check_state("bucket shift 11");
+
+      // a deferral under 2,048 ns buckets
+      t = now_ts + 5;
+      at(t);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h63, 150, 10);
+      seqs[0] = defer(0, 1, 0, Buy, 'h63);
+      due = due_ts(t, 3000);
+      expect_true(due % 2048 == 0, "due at a 2,048 ns boundary");
+      time_event(due - 1);
+      expect_kinds("one ns before the due bucket of shift 11", "/");
+      time_event(due);
+      expect_kinds("due bucket of shift 11", "C/L");
+      expect_fire("cancel under shift 11", 0, 'h63, 0, due, seqs[0]);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 10);
+      expect_status("bucket shift back to 10", CMT_OK);
+      check_state("defer");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // WHEEL TURNS AND THE BUCKET STAMP WRAP
+    // ---------------------------------------------------------------------------
+    // eight buckets before a stamp wrap, at least that many buckets ahead
+    function longint unsigned next_wrap(longint unsigned wrap_buckets, int ahead);
+      longint unsigned b = (bucket_of(now_ts) / wrap_buckets + 1) * wrap_buckets - 8;
+      if (b < bucket_of(now_ts) + ahead) b += wrap_buckets;
+      return b;
+    endfunction
+
+    task test_defer_wrap();
+      longint unsigned wrap_buckets = longint'(1) << BucketStampWidth;
+      longint unsigned b;
+      longint unsigned due;
+      longint unsigned seqs[17];
+      longint unsigned dues[17];
+      int jumps[3] = '{65536, 65537, 65535};
+      int steps[3] = '{7, 8, 15};
+      string fired;
+      string levels;
+      start_instrument(0, defer_cfg(3000));
+      start_instrument(1, open_cfg());
+      start_instrument(2, defer_cfg(15 * 1024));
+      start_instrument(3, defer_cfg(1000));
+      open_session(0, 1);
+      open_session(1, 1);
+
+      // entry before the stamp wrap, due after it
+      b = (bucket_of(now_ts) / wrap_buckets + 1) * wrap_buckets;
+      at(bucket_ts(b) - 300);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h1, 300, 10);
+      at(bucket_ts(b) - 200);
+      seqs[0] = defer(0, 1, 0, Sell, 'h1);
+      due = due_ts(bucket_ts(b) - 300, 3000);
+      expect_true(due == bucket_ts(b + 3), "due three buckets after the wrap");
+      time_event(bucket_ts(b) + 1);
+      expect_kinds("time event just after the wrap", "/");
+      time_event(due - 2);
+      expect_kinds("two ns before the due bucket", "/");
+      at(due - 1);
+      add(1, 1, 1, Buy, ORD_LIMIT, 'h2, 100, 10);
+      expect_kinds("add in the bucket before the due one", "A/L");
+      at(due);
+      cancel(1, 1, 1, Buy, 'h2);
+      expect_kinds("cancel at the due bucket after the wrap", "CX/LL");
+      expect_fire("cancel across the wrap", 0, 'h1, 0, due, seqs[0]);
+
+      // one wheel turn that straddles the next wrap
+      b = next_wrap(wrap_buckets, 1);
+      at(bucket_ts(b) + 1);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h3, 100, 10);
+      at(bucket_ts(b) + 2);
+      seqs[0] = defer(0, 1, 2, Buy, 'h3);
+      foreach (steps[k]) begin
+        time_event(bucket_ts(b + steps[k]));
+        expect_kinds("time event before the due bucket, across the wrap", "/");
+      end
+      time_event(bucket_ts(b + 16));
+      expect_kinds("due bucket after the wrap", "C/L");
+      expect_fire("cancel of a 15-bucket dwell across the wrap", 0, 'h3, 0, bucket_ts(b + 16), seqs[0]);
+
+      // jumps of a whole stamp wrap and one bucket either side
+      foreach (jumps[k]) begin
+        b = bucket_of(now_ts) + 1;
+        at(bucket_ts(b) + 10);
+        add(0, 1, 0, Buy, ORD_LIMIT, 'h10 + k, 100, 10);
+        seqs[0] = defer(0, 1, 0, Buy, 'h10 + k);
+        due = due_ts(bucket_ts(b) + 10, 3000);
+        time_event(bucket_ts(b + jumps[k]) + 5);
+        expect_kinds($sformatf("jump of %0d buckets", jumps[k]), "C/L");
+        expect_fire("cancel after a long jump", 0, 'h10 + k, 0, due, seqs[0]);
+      end
+
+      // one cancel due in every slot, deferred in reverse due order, made due by one jump
+      b = next_wrap(wrap_buckets, 15);
+      for (int k = 14; k >= 0; k--) begin
+        at(bucket_ts(b - k) + 1);
+        add(0, 1, 2, Sell, ORD_LIMIT, 'h100 + k, 400 + k, 10);
+        dues[k] = due_ts(bucket_ts(b - k) + 1, 15 * 1024);
+      end
+      add(0, 1, 3, Sell, ORD_LIMIT, 'h120, 400, 10);
+      dues[15] = due_ts(now_ts, 1000);
+      expect_true(dues[15] == bucket_ts(b + 1) && dues[0] == bucket_ts(b + 16) && dues[14] == bucket_ts(b + 2),
+                  "dues one to sixteen buckets ahead");
+      for (int k = 0; k < 15; k++) seqs[k] = defer(0, 1, 2, Sell, 'h100 + k);
+      seqs[15] = defer(0, 1, 3, Sell, 'h120);
+      at(bucket_ts(b + 40));
+      add(1, 1, 1, Buy, ORD_LIMIT, 'h121, 100, 10);
+      fired  = "";
+      levels = "";
+      for (int k = 0; k < 16; k++) begin
+        fired  = {fired, "C"};
+        levels = {levels, "L"};
+      end
+      expect_kinds("jump over a full wheel turn", {fired, "A/", levels, "L"});
+      expect_fire("first slot", 0, 'h120, 0, dues[15], seqs[15]);
+      for (int k = 0; k < 15; k++) expect_fire("slot in due order", 15 - k, 'h100 + k, 0, dues[k], seqs[k]);
+      cancel(1, 1, 1, Buy, 'h121);
+
+      // a slot used again on the next turn
+      b = bucket_of(now_ts) + 1;
+      at(bucket_ts(b) + 1);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h130, 100, 10);
+      at(bucket_ts(b) + 2);
+      seqs[0] = defer(0, 1, 2, Buy, 'h130);
+      at(bucket_ts(b + 16) + 1);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h131, 101, 10);
+      expect_kinds("add in the due bucket", "CA/LL");
+      expect_fire("first turn", 0, 'h130, 0, bucket_ts(b + 16), seqs[0]);
+      at(bucket_ts(b + 16) + 2);
+      seqs[1] = defer(0, 1, 2, Buy, 'h131);
+      for (int k = 17; k < 32; k += 7) begin
+        time_event(bucket_ts(b + k));
+        expect_kinds("same slot, next turn not due yet", "/");
+      end
+      time_event(bucket_ts(b + 32) - 1);
+      expect_kinds("same slot, one ns before the next turn", "/");
+      time_event(bucket_ts(b + 32));
+      expect_kinds("same slot, next turn", "C/L");
+      expect_fire("second turn", 0, 'h131, 0, bucket_ts(b + 32), seqs[1]);
+      check_state("defer wrap");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // HANDLE REUSED BEFORE THE DEFERRED CANCEL
+    // ---------------------------------------------------------------------------
+    // Every handle but the freed one is in use, so the next add must take it, whatever the free list order.
+    task fill_store(int target, int instrument);
+      while (model.orders.num() < target) begin
+        order_ref_t r;
+        r.lane = $urandom_range(NumLanes - 1);
+        r.session = $urandom_range(3) * 300 + r.lane;
+        r.side = $urandom_range(1);
+        do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
+        r.price = price_of(instrument, (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256));
+        add(r.lane, r.session, instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(100, 1));
+        expect_true(last_kinds() == "A/L" || last_rpt(0).reason == RSN_DIRECTORY_FULL, "filler add");
+        if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+      end
+    endtask
+
+    task test_defer_reuse();
+      longint unsigned t;
+      longint unsigned due;
+      longint unsigned seqs[2];
+      ready_percent = 100;
+      gap_percent   = 0;
+      start_instrument(0, plain_cfg());
+      start_instrument(1, defer_cfg(15 * 1024));
+      for (int l = 0; l < NumLanes; l++) for (int s = 0; s < 4; s++) open_session(l, s * 300 + l);
+      open_session(0, 2);
+      open_session(1, 2);
+      open_session(2, 2);
+      add(1, 2, 1, Buy, ORD_LIMIT, 'hF1, price_of(1, 100), 100);
+      add(1, 2, 1, Buy, ORD_LIMIT, 'hF2, price_of(1, 101), 100);
+      ts_step = 1;
+      fill_store(NumOrders - 2, 0);
+      check_state("store two short of full");
+
+      t = now_ts + 20 * 1024;
+      at(t);
+      add(0, 2, 1, Sell, ORD_LIMIT, 'hA1, price_of(1, 200), 30);
+      add(0, 2, 1, Sell, ORD_LIMIT, 'hA2, price_of(1, 201), 30);
+      expect_true(model.orders.num() == NumOrders, "store full");
+      seqs[0] = defer(0, 2, 1, Sell, 'hA1);
+      seqs[1] = defer(0, 2, 1, Sell, 'hA2);
+      due = due_ts(t, 15 * 1024);
+      expect_true(due_ts(t + 1, 15 * 1024) == due, "both cancels due in one bucket");
+
+      // a replace fills the first, a new order of another key takes its handle
+      replace(1, 2, 1, Buy, 'hF1, price_of(1, 200), 130);
+      expect_kinds("replace filling an order with a cancel pending", "RFF/TLLL");
+      add(2, 2, 0, Buy, ORD_LIMIT, 'hB1, price_of(0, 5), 10);
+      expect_kinds("add into the only free handle", "A/L");
+
+      // the same for the second, the new order under the old key
+      replace(1, 2, 1, Buy, 'hF2, price_of(1, 201), 130);
+      expect_kinds("replace filling the second order", "RFF/TLLL");
+      add(0, 2, 1, Sell, ORD_LIMIT, 'hA2, price_of(1, 300), 20);
+      expect_kinds("key of the filled order used again in its handle", "A/L");
+      expect_true(model.orders.num() == NumOrders, "store full again");
+      check_state("handles reused");
+
+      time_event(due);
+      expect_kinds("both deferred cancels find their handles reused", "ZZ/");
+      expect_fire("handle reused by another key", 0, 'hA1, 1, due, seqs[0]);
+      expect_fire("handle reused by the same key", 1, 'hA2, 1, due, seqs[1]);
+      expect_true(model.dir_find(0, 2, 'hA2) != null && model.dir_find(2, 2, 'hB1) != null, "new orders stay");
+      at(now_ts + 15 * 1024);
+      cancel(0, 2, 1, Sell, 'hA2);
+      expect_kinds("cancel of the order in the reused handle", "X/L");
+      cancel(2, 2, 0, Buy, 'hB1);
+      expect_kinds("cancel of the other order in a reused handle", "X/L");
+      check_state("defer reuse");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // FULL WHEEL
+    // ---------------------------------------------------------------------------
+    task test_wheel_full();
+      order_ref_t young[$];
+      longint unsigned t;
+      longint unsigned due;
+      longint unsigned first_cancel;
+      longint unsigned last_cancel;
+      int skipped = 0;
+      real per_fire;
+      ready_percent = 100;
+      gap_percent   = 0;
+      for (int i = 0; i < 4; i++) start_instrument(i, defer_cfg(15 * 1024));
+      for (int l = 0; l < NumLanes; l++) open_session(l, 2);
+      add(0, 2, 0, Buy, ORD_LIMIT, 'hE0, price_of(0, 10), 10);
+      drain();
+
+      // 4,097 young orders, then a cancel of each
+      t = bucket_ts(bucket_of(now_ts) + 20);
+      at(t);
+      ts_step = 1;
+      for (int n = 0; n <= WheelEntries; n++) begin
+        order_ref_t r;
+        r.lane = n % NumLanes;
+        r.session = 2;
+        r.instrument = (n / NumLanes) % 4;
+        r.side = n % 2;
+        r.coid = 'h1000 + n;
+        r.price = price_of(r.instrument, (r.side == Buy) ? n % 200 : 300 + n % 200);
+        add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid, r.price, 1 + n % 50);
+        young.push_back(r);
+        if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+      end
+      foreach (young[n]) begin
+        cancel(young[n].lane, young[n].session, young[n].instrument, young[n].side, young[n].coid);
+        if (n < WheelEntries) expect_kinds("cancel into the wheel", "D/");
+        else expect_reject("cancel with 4,096 cancels waiting", RSN_WHEEL_FULL);
+        if (n == 0) first_cancel = last_seq;
+        if (n == WheelEntries - 1) last_cancel = last_seq;
+        if (young[n].lane == 0 && young[n].instrument == 0 && n < WheelEntries) skipped++;
+        if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+      end
+      expect_true(wheel_pending == WheelEntries, "wheel full in the model");
+      expect_true(young[WheelEntries].lane == 0 && young[WheelEntries].instrument == 0,
+                  "the refused order belongs to the mass cancel below");
+      check_state("wheel full");
+
+      // a mass cancel finds the wheel full: the old order goes, the young one stays
+      mass_cancel(0, 2, 0, SIDE_BOTH);
+      expect_kinds("mass cancel with the wheel full", "CS/L");
+      expect_summary("mass cancel with the wheel full", RSN_MASS_CANCEL, 1, 0, 1, skipped);
+      check_state("mass cancel with the wheel full");
+
+      // every cancel fires on one time event
+      time_event(bucket_ts(bucket_of(now_ts) + 40));
+      expect_true(last_reports == WheelEntries && last_md == WheelEntries, "every deferred cancel fires");
+      expect_fire("first cancel deferred", 0, young[0].coid, 0, due_ts(t, 15 * 1024), first_cancel);
+      due = due_ts(t + WheelEntries - 1, 15 * 1024);
+      expect_fire("last cancel deferred", WheelEntries - 1, young[WheelEntries-1].coid, 0, due, last_cancel);
+      drain();
+      per_fire = real'(done_cycle[last_cancel] - done_cycle[first_cancel]) / real'(WheelEntries - 1);
+      $display("MEASURE wheel_fire_cycles_per_cancel %.2f", per_fire);
+      cancel(0, 2, 0, young[WheelEntries].side, young[WheelEntries].coid);
+      expect_kinds("cancel of the order the full wheel refused, now old", "X/L");
+      check_state("wheel drained");
+      if (per_fire > 4.1) abort($sformatf("%.2f cycles per fired cancel, one issue slot is 4", per_fire));
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // SELF-TRADE PREVENTION
+    // ---------------------------------------------------------------------------
+    // Lane 0 session 1 trades, lane 2 session 5 rests under the same account, lane 1 session 1 under another.
+    task stp_sessions();
+      open_session(0, 1);
+      open_session(1, 1);
+      open_session(2, 5);
+      share_account(2, 5, 0, 1);
+    endtask
+
+    // Cancel what still rests on an instrument, after its dwell and any deferred cancel have passed.
+    task clear_instrument(int instrument);
+      amp_order left[$];
+      foreach (model.orders[handle])
+        if (model.orders[handle].instrument == instrument) left.push_back(model.orders[handle]);
+      if (left.size() == 0) return;
+      at(now_ts + model.live[instrument].cfg.dwell + 2 * (longint'(1) << model.bucket_shift));
+      foreach (left[k])
+        if (model.dir_find(left[k].lane, left[k].session, left[k].coid) == left[k])
+          cancel(left[k].lane, left[k].session, instrument, left[k].side, left[k].coid);
+      expect_true(!instrument_busy(instrument), "instrument cleared");
+    endtask
+
+    function bit instrument_busy(int instrument);
+      foreach (model.orders[handle]) if (model.orders[handle].instrument == instrument) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // two resting orders on one level, then a FOK of the first account
+    task fok_case(int i, bit twin_first, int unsigned qty, longint unsigned coid, string label, string kinds);
+      add(twin_first ? 2 : 1, twin_first ? 5 : 1, i, Sell, ORD_LIMIT, coid, 303, 10);
+      add(twin_first ? 1 : 2, twin_first ? 1 : 5, i, Sell, ORD_LIMIT, coid + 1, 303, 10);
+      add(0, 1, i, Buy, ORD_FOK, coid + 2, 303, qty);
+      expect_kinds(label, kinds);
+      if (kinds == "AC/") expect_cancelled(label, RSN_FOK_KILL, qty);
+      clear_instrument(i);
+    endtask
+
+    // each case gives its expected kinds by STP mode: off, cancel resting, cancel aggressor, cancel both
+    task stp_round(int i, stp_mode_e mode);
+      string one_level[4] = '{"AFFFFFF/TTTL", "AFFCFF/TTLL", "AFFC/TL", "AFFCC/TL"};
+      string two_levels[4] = '{"AFFFF/TLTL", "ACFF/LTLL", "AC/", "ACC/L"};
+      string fok_twin_first[4] = '{"AFF/TL", "ACFF/TL", "AC/", "AC/"};
+      string fok_twin_short[4] = '{"AFFFF/TTL", "AC/", "AC/", "AC/"};
+      string fok_other_first[4] = '{"AFF/TL", "AFF/TL", "AFF/TL", "AFF/TL"};
+      string fok_other_short[4] = '{"AFFFF/TTL", "AC/", "AC/", "AC/"};
+      string replace_kinds[4] = '{"RFFFF/TTLL", "RFFC/TLLL", "RFFC/TLL", "RFFCC/TLL"};
+      string tag = $sformatf("instrument %0d, STP %s", i, mode.name());
+      longint unsigned c = 'h1000 * (i + 1);
+
+      // one level: other, same account, other
+      add(1, 1, i, Sell, ORD_LIMIT, c + 1, 300, 10);
+      add(2, 5, i, Sell, ORD_LIMIT, c + 2, 300, 10);
+      add(1, 1, i, Sell, ORD_LIMIT, c + 3, 300, 10);
+      add(0, 1, i, Buy, ORD_LIMIT, c + 4, 300, 25);
+      expect_kinds({tag, ": one level"}, one_level[mode]);
+      if (mode != STP_OFF) expect_stp({tag, ": one level"}, 3, (mode == STP_AGGRESSOR) ? c + 4 : c + 2);
+      if (mode == STP_BOTH) expect_stp({tag, ": aggressor after the resting order"}, 4, c + 4);
+      if (mode == STP_AGGRESSOR) expect_qty({tag, ": aggressor remainder"}, 3, 15, 0, 10);
+      clear_instrument(i);
+
+      // across levels: same account first, other behind it
+      add(2, 5, i, Sell, ORD_LIMIT, c + 5, 301, 10);
+      add(1, 1, i, Sell, ORD_LIMIT, c + 6, 302, 10);
+      add(0, 1, i, Buy, ORD_LIMIT, c + 7, 302, 15);
+      expect_kinds({tag, ": two levels"}, two_levels[mode]);
+      clear_instrument(i);
+
+      // FOK: the check leaves out what STP would cancel and stops where it would cancel the aggressor
+      fok_case(i, 1'b1, 20, c + 8, {tag, ": FOK short of volume, same account first"}, fok_twin_short[mode]);
+      fok_case(i, 1'b1, 10, c + 11, {tag, ": FOK, same account first"}, fok_twin_first[mode]);
+      fok_case(i, 1'b0, 15, c + 12, {tag, ": FOK short of volume, other first"}, fok_other_short[mode]);
+      fok_case(i, 1'b0, 10, c + 14, {tag, ": FOK, other first"}, fok_other_first[mode]);
+
+      // a crossing replace uses the account stored with the order, not the one its message carries
+      add(0, 1, i, Buy, ORD_LIMIT, c + 16, 290, 20);
+      add(1, 1, i, Sell, ORD_LIMIT, c + 17, 300, 10);
+      add(2, 5, i, Sell, ORD_LIMIT, c + 18, 300, 10);
+      share_account(0, 1, 1, 1);
+      replace(0, 1, i, Buy, c + 16, 300, 20);
+      session_account.delete(1);
+      expect_kinds({tag, ": crossing replace"}, replace_kinds[mode]);
+      if (mode != STP_OFF) expect_stp({tag, ": crossing replace"}, 3, (mode == STP_AGGRESSOR) ? c + 16 : c + 18);
+      clear_instrument(i);
+    endtask
+
+    // Resting orders of the same account that MRT still protects (DR-8).
+    task stp_young_round(int i, stp_mode_e mode);
+      string tag = $sformatf("instrument %0d, STP %s, young", i, mode.name());
+      string eligible_later[4] = '{"", "ACFF/TLL", "AC/", "ACC/L"};
+      longint unsigned c = 'h1000 * (i + 1);
+      longint unsigned t;
+      int unsigned dwell = model.live[i].cfg.dwell;
+
+      // a young order of the same account first on the level
+      t = now_ts + 10;
+      at(t);
+      add(2, 5, i, Sell, ORD_LIMIT, c + 1, 300, 10);
+      add(1, 1, i, Sell, ORD_LIMIT, c + 2, 300, 10);
+      add(0, 1, i, Buy, ORD_LIMIT, c + 3, 300, 15);
+      expect_kinds({tag, ": young resting order first"}, "AC/");
+      expect_stp({tag, ": aggressor cancelled instead"}, 1, c + 3);
+      add(0, 1, i, Buy, ORD_FOK, c + 4, 300, 10);
+      expect_kinds({tag, ": FOK stopped by a young resting order"}, "AC/");
+      expect_cancelled({tag, ": FOK stopped by a young resting order"}, RSN_FOK_KILL, 10);
+      at(t + dwell);
+      add(0, 1, i, Buy, ORD_LIMIT, c + 5, 300, 15);
+      expect_kinds({tag, ": same order once eligible"}, eligible_later[mode]);
+      clear_instrument(i);
+
+      // an eligible fill, then a young order of the same account
+      t = now_ts + 10;
+      at(t);
+      add(1, 1, i, Sell, ORD_LIMIT, c + 6, 301, 10);
+      at(t + dwell);
+      add(2, 5, i, Sell, ORD_LIMIT, c + 7, 301, 10);
+      add(0, 1, i, Buy, ORD_LIMIT, c + 8, 301, 15);
+      expect_kinds({tag, ": fill, then a young resting order"}, "AFFC/TL");
+      expect_stp({tag, ": aggressor cancelled after the fill"}, 3, c + 8);
+      clear_instrument(i);
+
+      // an eligible order of the same account, then a young one
+      t = now_ts + 10;
+      at(t);
+      add(2, 5, i, Sell, ORD_LIMIT, c + 9, 302, 10);
+      at(t + dwell);
+      add(2, 5, i, Sell, ORD_LIMIT, c + 10, 302, 10);
+      add(0, 1, i, Buy, ORD_LIMIT, c + 11, 302, 20);
+      expect_kinds({tag, ": eligible then young"}, (mode == STP_AGGRESSOR) ? "AC/" : "ACC/L");
+      if (mode != STP_AGGRESSOR) begin
+        expect_stp({tag, ": eligible order cancelled"}, 1, c + 9);
+        expect_stp({tag, ": aggressor stopped by the young one"}, 2, c + 11);
+      end
+      clear_instrument(i);
+    endtask
+
+    task test_stp();
+      longint unsigned t;
+      longint unsigned due;
+      longint unsigned cancel_seq;
+      for (int i = 0; i < 4; i++) start_instrument(i, with_stp(open_cfg(), stp_mode_e'(i)));
+      start_instrument(4, with_stp(make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT), STP_RESTING));
+      start_instrument(5, with_stp(make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT), STP_AGGRESSOR));
+      start_instrument(6, with_stp(defer_cfg(5000), STP_BOTH));
+      start_instrument(7, with_stp(defer_cfg(5000), STP_RESTING));
+      stp_sessions();
+
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h1, 300, 10);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h2, 300, 10);
+      expect_kinds("same session, STP off", "AFF/TL");
+      for (int i = 0; i < 4; i++) stp_round(i, stp_mode_e'(i));
+      check_state("STP modes");
+      stp_young_round(4, STP_RESTING);
+      stp_young_round(5, STP_AGGRESSOR);
+      stp_young_round(6, STP_BOTH);
+      check_state("STP against young orders");
+
+      // a resting order with a deferred cancel: protected while young, cancelled by STP once eligible
+      t = bucket_ts(bucket_of(now_ts) + 2) + 100;
+      at(t);
+      add(2, 5, 7, Sell, ORD_LIMIT, 'h71, 305, 10);
+      cancel_seq = defer(2, 5, 7, Sell, 'h71);
+      due = due_ts(t, 5000);
+      expect_true(t + 5000 < due, "eligible before the due bucket");
+      add(0, 1, 7, Buy, ORD_IOC, 'h72, 305, 10);
+      expect_kinds("STP against a young order with a cancel pending", "AC/");
+      at(t + 5000);
+      add(0, 1, 7, Buy, ORD_IOC, 'h73, 305, 10);
+      expect_kinds("STP against an eligible order with a cancel pending", "ACC/L");
+      expect_stp("resting order with a cancel pending", 1, 'h71);
+      expect_cancelled("IOC remainder after the STP cancel", RSN_IOC_REMAINDER, 10);
+      time_event(due);
+      expect_kinds("deferred cancel of an order STP removed", "Z/");
+      expect_fire("deferred cancel of an order STP removed", 0, 'h71, 1, due, cancel_seq);
+      check_state("stp");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // WALKS: MASS CANCEL, SESSION DOWN, PURGE, LANE DOWN
+    // ---------------------------------------------------------------------------
+    // Session 0/1 walks, lane 1 session 1 holds orders beside it.
+    task walk_choice();
+      // instrument 0 holds fewer orders than the session: its levels are walked
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h201, price_of(0, 100), 10);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h202, price_of(0, 102), 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h2F0, price_of(0, 102), 10);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h203, price_of(0, 101), 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h204, price_of(0, 300), 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h205, price_of(0, 299), 10);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h206, price_of(0, 102), 10);
+      for (int k = 0; k < 10; k++) add(0, 1, 1, Buy, ORD_LIMIT, 'h210 + k, price_of(1, 100 + k), 10);
+      mass_cancel(0, 1, 0, SIDE_BOTH);
+      expect_kinds("level walk", "CCCCCCS/LLLLLL");
+      expect_walk("level walk", '{'h202, 'h206, 'h203, 'h201, 'h205, 'h204});
+      expect_summary("level walk", RSN_MASS_CANCEL, 6, 0, 0, 0);
+      expect_true(last_rpt(0).reason == RSN_MASS_CANCEL && last_rpt(0).leaves == 0, "mass cancel reason");
+
+      // one side: fewer orders on the named side than the session holds, but not on both sides
+      for (int k = 0; k < 20; k++) add(1, 1, 2, Sell, ORD_LIMIT, 'h2A0 + k, price_of(2, 300 + k), 10);
+      for (int k = 0; k < 3; k++) add(1, 1, 2, Buy, ORD_LIMIT, 'h2C0 + k, price_of(2, 90 + k), 10);
+      add(0, 1, 2, Sell, ORD_LIMIT, 'h223, price_of(2, 299), 10);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h221, price_of(2, 100), 10);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h222, price_of(2, 101), 10);
+      mass_cancel(0, 1, 2, Buy);
+      expect_walk("level walk of the buy side", '{'h222, 'h221});
+      expect_summary("level walk of the buy side", RSN_MASS_CANCEL, 2, 0, 0, 0);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h221, price_of(2, 100), 10);
+      add(0, 1, 2, Buy, ORD_LIMIT, 'h222, price_of(2, 101), 10);
+      mass_cancel(0, 1, 2, SIDE_BOTH);
+      expect_walk("session walk of both sides", '{'h223, 'h221, 'h222});
+      expect_summary("session walk of both sides", RSN_MASS_CANCEL, 3, 0, 0, 0);
+
+      // as many orders on the instrument as in the session: session walk; one fewer: level walk
+      for (int round = 0; round < 2; round++) begin
+        add(0, 1, 3, Buy, ORD_LIMIT, 'h231, price_of(3, 100), 10);
+        add(0, 1, 3, Buy, ORD_LIMIT, 'h232, price_of(3, 101), 10);
+        for (int k = 0; k < 10 - round; k++) add(1, 1, 3, Sell, ORD_LIMIT, 'h2E0 + k, price_of(3, 300 + k), 10);
+        expect_true(model.orders.num() == 46 - round, "orders counted for the walk choice");
+        mass_cancel(0, 1, 3, SIDE_BOTH);
+        if (round == 0) expect_walk("equal counts: session walk", '{'h231, 'h232});
+        else expect_walk("one order fewer: level walk", '{'h232, 'h231});
+        for (int k = 0; k < 10 - round; k++) cancel(1, 1, 3, Sell, 'h2E0 + k);
+      end
+
+      // the session's orders of instrument 1 equal the instrument's, entry order
+      mass_cancel(0, 1, 1, SIDE_BOTH);
+      expect_walk("session walk of instrument 1",
+                  '{'h210, 'h211, 'h212, 'h213, 'h214, 'h215, 'h216, 'h217, 'h218, 'h219});
+      mass_cancel(1, 1, 255, SIDE_BOTH);
+      expect_summary("mass cancel of every instrument", RSN_MASS_CANCEL, 24, 0, 0, 0);
+      mass_cancel(1, 1, 255, SIDE_BOTH);
+      expect_kinds("mass cancel with nothing to cancel", "S/");
+      expect_summary("mass cancel with nothing to cancel", RSN_MASS_CANCEL, 0, 0, 0, 0);
+      check_state("walk choice");
+    endtask
+
+    // instrument 5 reject, 6 defer, 7 reject with a short dwell; dwells of 5,000 ns
+    task walk_mrt();
+      longint unsigned t;
+      longint unsigned due;
+      longint unsigned mass_seq;
+      longint unsigned cancel_seq;
+
+      // every instrument, each order under its own instrument's settings
+      t = now_ts + 10;
+      at(t);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h301, price_of(0, 100), 10);
+      add(0, 1, 5, Buy, ORD_LIMIT, 'h302, price_of(5, 100), 10);
+      add(0, 1, 6, Buy, ORD_LIMIT, 'h303, price_of(6, 100), 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h3F0, price_of(0, 100), 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h304, price_of(0, 300), 10);
+      at(t + 2000);
+      mass_cancel(0, 1, 255, SIDE_BOTH);
+      expect_kinds("mass cancel of every instrument, mixed settings", "CDCS/LL");
+      expect_walk("mass cancel of every instrument", '{'h301, 'h303, 'h304});
+      expect_summary("mass cancel of every instrument", RSN_MASS_CANCEL, 2, 1, 1, 0);
+      expect_true(last_rpt(1).reason == RSN_MASS_CANCEL, "DEFERRED of a mass cancel");
+      mass_seq = last_seq;
+      due = due_ts(t + 20, 5000);
+
+      // orders with a deferred cancel are skipped (DR-14)
+      mass_cancel(0, 1, 6, SIDE_BOTH);
+      expect_kinds("mass cancel over a deferred cancel", "S/");
+      expect_summary("mass cancel over a deferred cancel", RSN_MASS_CANCEL, 0, 0, 0, 1);
+      mass_cancel(0, 1, 255, SIDE_BOTH);
+      expect_summary("young and deferred", RSN_MASS_CANCEL, 0, 0, 1, 1);
+      time_event(due);
+      expect_kinds("deferred cancel of the mass cancel", "C/L");
+      expect_fire("deferred cancel of the mass cancel", 0, 'h303, 0, due, mass_seq);
+      mass_cancel(0, 1, 5, SIDE_BOTH);
+      expect_summary("order of instrument 5 at its dwell", RSN_MASS_CANCEL, 1, 0, 0, 0);
+
+      // a cancel deferred before a mass cancel of its level (DR-14)
+      t = bucket_ts(bucket_of(now_ts) + 1) + 10;
+      at(t);
+      add(0, 1, 6, Buy, ORD_LIMIT, 'h311, price_of(6, 110), 10);
+      add(1, 1, 6, Buy, ORD_LIMIT, 'h3F1, price_of(6, 110), 10);
+      add(0, 1, 6, Buy, ORD_LIMIT, 'h312, price_of(6, 110), 10);
+      cancel_seq = defer(0, 1, 6, Buy, 'h311);
+      mass_cancel(0, 1, 6, Buy);
+      expect_kinds("mass cancel of a level with a deferred cancel", "DS/");
+      expect_walk("mass cancel of a level with a deferred cancel", '{'h312});
+      expect_summary("mass cancel of a level with a deferred cancel", RSN_MASS_CANCEL, 0, 1, 0, 1);
+      mass_seq = last_seq;
+      due = due_ts(t + 20, 5000);
+      expect_true(due_ts(t, 5000) == due, "both due in one bucket");
+      time_event(due);
+      expect_kinds("both deferred cancels", "CC/LL");
+      expect_fire("cancel message first", 0, 'h311, 0, due, cancel_seq);
+      expect_fire("mass cancel second", 1, 'h312, 0, due, mass_seq);
+
+      // a commit raises the dwell of a level whose young bits were cleared under the short one (DR-6)
+      t = now_ts + 10;
+      at(t);
+      add(0, 1, 7, Buy, ORD_LIMIT, 'h321, price_of(7, 120), 10);
+      at(t + 6000);
+      add(0, 1, 7, Buy, ORD_LIMIT, 'h322, price_of(7, 120), 10);
+      at(t + 6500);
+      add(1, 1, 7, Buy, ORD_LIMIT, 'h3F2, price_of(7, 120), 10);
+      at(t + 6700);
+      cancel(1, 1, 7, Buy, 'h3F2);
+      expect_kinds("cancel after the short dwell", "X/L");
+      set_state(7, TS_HALTED);
+      commit(7, make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT), CMT_OK);
+      set_state(7, TS_CONTINUOUS);
+      at(t + 7500);
+      mass_cancel(0, 1, 7, SIDE_BOTH);
+      expect_kinds("mass cancel after the dwell was raised", "CS/L");
+      expect_walk("mass cancel after the dwell was raised", '{'h321});
+      expect_summary("mass cancel after the dwell was raised", RSN_MASS_CANCEL, 1, 0, 1, 0);
+      at(t + 11_000);
+      mass_cancel(0, 1, 7, SIDE_BOTH);
+      expect_walk("mass cancel at the raised dwell", '{'h322});
+
+      // one level mixing old and young orders, in reject and in defer mode
+      for (int i = 5; i <= 6; i++) begin
+        longint unsigned c = 'h100 * i;
+        t = bucket_ts(bucket_of(now_ts) + 1) + 10;
+        at(t);
+        add(0, 1, i, Sell, ORD_LIMIT, c + 1, price_of(i, 330), 10);
+        add(1, 1, i, Sell, ORD_LIMIT, c + 2, price_of(i, 330), 10);
+        add(0, 1, i, Sell, ORD_LIMIT, c + 3, price_of(i, 330), 10);
+        at(t + 5000);
+        add(0, 1, i, Sell, ORD_LIMIT, c + 4, price_of(i, 330), 10);
+        add(1, 1, i, Sell, ORD_LIMIT, c + 5, price_of(i, 330), 10);
+        add(0, 1, i, Sell, ORD_LIMIT, c + 6, price_of(i, 330), 10);
+        at(t + 5300);
+        mass_cancel(0, 1, i, SIDE_BOTH);
+        if (i == 5) begin
+          expect_kinds("mixed level, reject mode", "CCS/LL");
+          expect_walk("mixed level, reject mode", '{c + 1, c + 3});
+          expect_summary("mixed level, reject mode", RSN_MASS_CANCEL, 2, 0, 2, 0);
+        end else begin
+          expect_kinds("mixed level, defer mode", "CCDDS/LL");
+          expect_walk("mixed level, defer mode", '{c + 1, c + 3, c + 4, c + 6});
+          expect_summary("mixed level, defer mode", RSN_MASS_CANCEL, 2, 2, 0, 0);
+          mass_seq = last_seq;
+          due = due_ts(t + 5020, 5000);
+          expect_true(due_ts(t + 5000, 5000) == due, "young orders due in one bucket");
+          time_event(due);
+          expect_kinds("deferred cancels of the mixed level", "CC/LL");
+          expect_fire("first young order", 0, c + 4, 0, due, mass_seq);
+          expect_fire("second young order", 1, c + 6, 0, due, mass_seq);
+        end
+        clear_instrument(i);
+      end
+      check_state("walks under MRT");
+    endtask
+
+    task walk_session_down();
+      longint unsigned t;
+      longint unsigned cancel_seq;
+      open_session(4, 7);
+      t = now_ts + 10;
+      at(t);
+      add(4, 7, 6, Buy, ORD_LIMIT, 'h401, price_of(6, 140), 10);
+      cancel_seq = defer(4, 7, 6, Buy, 'h401);
+      add(4, 7, 0, Sell, ORD_LIMIT, 'h402, price_of(0, 320), 10);
+      add(4, 7, 5, Buy, ORD_LIMIT, 'h403, price_of(5, 140), 10);
+      add(4, 7, 0, Buy, ORD_LIMIT, 'h404, price_of(0, 100), 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h4F0, price_of(0, 100), 10);
+      close_session(4, 7, 1'b1);
+      expect_kinds("session down with cancel", "MCCCC/LLLL");
+      expect_walk("session down with cancel", '{'h401, 'h402, 'h403, 'h404});
+      expect_true(last_rpt(1).reason == RSN_DISCONNECT && last_rpt(4).reason == RSN_DISCONNECT,
+                  "session down cancels give DISCONNECT");
+      add(4, 7, 0, Buy, ORD_LIMIT, 'h405, price_of(0, 100), 10);
+      expect_reject("add after the session went down", RSN_SESSION_CLOSED);
+      mass_cancel(4, 7, 255, SIDE_BOTH);
+      expect_reject("mass cancel of a closed session", RSN_SESSION_CLOSED);
+      time_event(due_ts(t, 5000));
+      expect_kinds("deferred cancel after session down", "Z/");
+      expect_fire("deferred cancel after session down", 0, 'h401, 1, due_ts(t, 5000), cancel_seq);
+      open_session(4, 7);
+      add(4, 7, 0, Buy, ORD_LIMIT, 'h406, price_of(0, 100), 10);
+      close_session(4, 7);
+      expect_kinds("session down without cancel", "M/");
+      open_session(4, 7);
+      mass_cancel(4, 7, 0, Buy);
+      expect_walk("mass cancel after the session opened again", '{'h406});
+      cancel(1, 1, 0, Buy, 'h4F0);
+      check_state("session down");
+    endtask
+
+    task walk_purge();
+      longint unsigned t;
+      longint unsigned cancel_seq;
+      open_session(4, 7);
+      t = now_ts + 10;
+      at(t);
+      add(0, 1, 6, Buy, ORD_LIMIT, 'h501, price_of(6, 100), 10);
+      add(1, 1, 6, Buy, ORD_LIMIT, 'h502, price_of(6, 102), 10);
+      add(0, 1, 6, Buy, ORD_LIMIT, 'h503, price_of(6, 102), 10);
+      add(4, 7, 6, Buy, ORD_LIMIT, 'h504, price_of(6, 101), 10);
+      add(1, 1, 6, Sell, ORD_LIMIT, 'h505, price_of(6, 300), 10);
+      add(0, 1, 6, Sell, ORD_LIMIT, 'h506, price_of(6, 299), 10);
+      add(1, 1, 6, Sell, ORD_LIMIT, 'h507, price_of(6, 299), 10);
+      cancel_seq = defer(0, 1, 6, Buy, 'h503);
+      admin(ADM_STATE, 6, TS_CONTINUOUS, 0, 0, 0, 1'b1);
+      expect_kinds("purge flag without a change to halted", "M/S");
+      halt_and_purge(6);
+      expect_kinds("halt with purge", "MCCCCCCC/SLLLLLLL");
+      expect_walk("halt with purge", '{'h502, 'h503, 'h504, 'h501, 'h506, 'h507, 'h505});
+      expect_true(last_rpt(1).reason == RSN_PURGE && last_rpt(7).reason == RSN_PURGE, "purge reason");
+      time_event(due_ts(t + 20, 5000));
+      expect_kinds("deferred cancel after the purge", "Z/");
+      expect_fire("deferred cancel after the purge", 0, 'h503, 1, due_ts(t + 20, 5000), cancel_seq);
+      set_state(6, TS_CONTINUOUS);
+      check_state("purge");
+    endtask
+
+    task walk_lane_down();
+      rpt_rec_t summary;
+      longint unsigned t;
+      longint unsigned cancel_seq;
+      open_session(3, 7);
+      open_session(3, 900);
+      open_session(3, 2);
+      open_session(5, 2);
+      t = now_ts + 10;
+      at(t);
+      add(3, 7, 0, Buy, ORD_LIMIT, 'h601, price_of(0, 100), 10);
+      add(3, 900, 0, Sell, ORD_LIMIT, 'h602, price_of(0, 300), 10);
+      add(3, 2, 1, Buy, ORD_LIMIT, 'h603, price_of(1, 100), 10);
+      add(5, 2, 0, Buy, ORD_LIMIT, 'h6F0, price_of(0, 100), 10);
+      add(3, 7, 5, Buy, ORD_LIMIT, 'h604, price_of(5, 150), 10);
+      add(3, 2, 6, Buy, ORD_LIMIT, 'h605, price_of(6, 150), 10);
+      cancel_seq = defer(3, 2, 6, Buy, 'h605);
+      add(3, 900, 0, Buy, ORD_LIMIT, 'h606, price_of(0, 99), 10);
+      lane_down(3);
+      expect_kinds("lane down", "CCCCCCS/LLLLLL");
+      expect_walk("lane down", '{'h603, 'h605, 'h601, 'h604, 'h602, 'h606});
+      expect_summary("lane down", RSN_DISCONNECT, 6, 0, 0, 0);
+      summary = last_rpt(6);
+      expect_true(last_rpt(0).reason == RSN_DISCONNECT, "lane-down cancels give DISCONNECT");
+      expect_true(summary.lane == 3 && summary.session == 0 && summary.coid == 0 && summary.instrument == 0,
+                  "lane-down summary carries the lane");
+      time_event(due_ts(t + 50, 5000));
+      expect_kinds("deferred cancel after lane down", "Z/");
+      expect_fire("deferred cancel after lane down", 0, 'h605, 1, due_ts(t + 50, 5000), cancel_seq);
+      lane_down(3);
+      expect_kinds("lane down with no orders", "S/");
+      expect_summary("lane down with no orders", RSN_DISCONNECT, 0, 0, 0, 0);
+      expect_true(model.dir_find(5, 2, 'h6F0) != null, "other lane keeps its order");
+      cancel(5, 2, 0, Buy, 'h6F0);
+      check_state("lane down");
+    endtask
+
+    // Walks right behind adds and cancels of neighbouring orders of one session list (DR-7).
+    task walk_back_to_back();
+      open_session(6, 3);
+      drain();
+      gap_percent = 0;
+      for (int round = 0; round < 2; round++) begin
+        longint unsigned c = 'h700 + 'h40 * round;
+        ready_percent = (round == 0) ? 100 : 30;
+        for (int k = 0; k < 6; k++) add(6, 3, k % 3, Buy, ORD_LIMIT, c + k, price_of(k % 3, 100 + k), 10);
+        cancel(6, 3, 2, Buy, c + 2);
+        mass_cancel(6, 3, 255, SIDE_BOTH);
+        expect_walk("mass cancel right behind adds and a cancel", '{c, c + 1, c + 3, c + 4, c + 5});
+        for (int k = 0; k < 6; k++) add(6, 3, k % 3, Sell, ORD_LIMIT, c + 8 + k, price_of(k % 3, 300 + k), 10);
+        cancel(6, 3, 1, Sell, c + 12);
+        lane_down(6);
+        expect_walk("lane down right behind adds and a cancel", '{c + 8, c + 9, c + 10, c + 11, c + 13});
+        open_session(6, 3);
+        for (int k = 0; k < 4; k++) add(6, 3, 0, Buy, ORD_LIMIT, c + 16 + k, price_of(0, 100), 10);
+        mass_cancel(6, 3, 0, Buy);
+        add(6, 3, 0, Buy, ORD_LIMIT, c + 16, price_of(0, 100), 10);
+        expect_kinds("add of a walked ID right behind the walk", "A/L");
+        close_session(6, 3, 1'b1);
+        expect_walk("session down right behind an add", '{c + 16});
+        open_session(6, 3);
+        check_state($sformatf("walks back to back, round %0d", round));
+      end
+      ready_percent = 70;
+    endtask
+
+    task test_walks();
+      start_instrument(0, plain_cfg());
+      start_instrument(1, plain_cfg());
+      start_instrument(2, plain_cfg());
+      start_instrument(3, plain_cfg());
+      start_instrument(5, make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT));
+      start_instrument(6, defer_cfg(5000));
+      start_instrument(7, make_cfg(1, 1, 0, 512, 1000, 100, MRT_REJECT));
+      open_session(0, 1);
+      open_session(1, 1);
+      walk_choice();
+      walk_mrt();
+      walk_session_down();
+      walk_purge();
+      walk_lane_down();
+      walk_back_to_back();
+    endtask
+
+    // A session holds every handle but one on instrument 0 and one order on instrument 1 (DR-12).
+    task test_dr12();
+      longint unsigned mass_seq;
+      longint unsigned next_seq;
+      longint unsigned stall;
+      longint unsigned walk;
+      int held;
+      ready_percent = 100;
+      gap_percent   = 0;
+      start_instrument(0, plain_cfg());
+      start_instrument(1, plain_cfg());
+      open_session(2, 3);
+      open_session(4, 4);
+      ts_step = 1;
+      while (model.orders.num() < NumOrders - 1) begin
+        int side = $urandom_range(1);
+        longint unsigned coid;
+        int price;
+        do coid = {$urandom, $urandom}; while (model.dir_find(2, 3, coid) != null);
+        price = price_of(0, (side == Buy) ? $urandom_range(255) : $urandom_range(511, 256));
+        add(2, 3, 0, side, ORD_LIMIT, coid, price, $urandom_range(100, 1));
+        expect_true(last_kinds() == "A/L" || last_rpt(0).reason == RSN_DIRECTORY_FULL, "add of the large session");
+        if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+      end
+      add(2, 3, 1, Buy, ORD_LIMIT, 'hB, price_of(1, 100), 10);
+      expect_kinds("the one order on instrument 1", "A/L");
+      check_state("store full");
+
+      // the mass cancel and an event right behind it
+      held = model.orders.num();
+      mass_cancel(2, 3, 1, SIDE_BOTH);
+      expect_kinds("mass cancel of the one order", "CS/L");
+      mass_seq = last_seq;
+      add(4, 4, 1, Sell, ORD_LIMIT, 'hC, price_of(1, 300), 10);
+      next_seq = last_seq;
+      drain();
+      stall = accept_cycle[next_seq] - accept_cycle[mass_seq];
+      $display("MEASURE dr12_mass_cancel_one_order_stall_cycles %0d", stall);
+      $display("MEASURE dr12_mass_cancel_one_order_done_cycles %0d", done_cycle[mass_seq] - accept_cycle[mass_seq]);
+
+      // the long walk, for comparison
+      mass_cancel(2, 3, 0, SIDE_BOTH);
+      expect_summary("mass cancel of the large session", RSN_MASS_CANCEL, held - 1, 0, 0, 0);
+      mass_seq = last_seq;
+      add(4, 4, 1, Sell, ORD_LIMIT, 'hD, price_of(1, 300), 10);
+      next_seq = last_seq;
+      drain();
+      walk = accept_cycle[next_seq] - accept_cycle[mass_seq];
+      $display("MEASURE dr12_mass_cancel_%0d_orders_stall_cycles %0d", held - 1, walk);
+      $display("MEASURE dr12_walk_cycles_per_order %.2f", real'(walk) / real'(held - 1));
+      check_state("dr12");
+    endtask
+
     // ===========================================================================
     // RANDOM TRAFFIC
     // ===========================================================================
@@ -1889,6 +3059,61 @@ package amp_book_pkg;
       check_state("after the reset");
     endtask
 
+    // Defer mode and STP on some instruments, sessions sharing accounts, walks now and then.
+    task random_walk_setup();
+      random_setup();
+      start_instrument(3, with_stp(defer_cfg(4000), STP_RESTING));
+      start_instrument(4, with_stp(defer_cfg(15 * 1024), STP_BOTH));
+      start_instrument(5, with_stp(make_cfg(1, 1, 0, 512, 1000, 3000, MRT_REJECT), STP_AGGRESSOR));
+      set_state(1, TS_HALTED);
+      commit(1, with_stp(model.live[1].cfg, STP_BOTH), CMT_OK);
+      set_state(1, TS_CONTINUOUS);
+      random_instruments = '{0, 1, 2, 3, 4, 5, NumInstruments - 1};
+      share_account(3, 5, 0, 0);
+      share_account(7, 17, 3, 17);
+      share_account(7, 1023, 0, 1023);
+    endtask
+
+    function void random_walk();
+      int k = $urandom_range(random_lanes.size() - 1);
+      int pick = $urandom_range(99);
+      if (pick < 60) begin
+        int instrument = random_instruments[$urandom_range(random_instruments.size()-1)];
+        if ($urandom_range(3) == 0) instrument = 255;
+        mass_cancel(random_lanes[k], random_sessions[k], instrument, $urandom_range(2));
+      end else if (pick < 75) begin
+        int instrument = random_instruments[$urandom_range(random_instruments.size()-1)];
+        if (model.live[instrument].state == TS_CONTINUOUS && !halted_until.exists(instrument)) begin
+          halt_and_purge(instrument);
+          halted_until[instrument] = $urandom_range(20, 3);
+        end
+      end else if (pick < 92) begin
+        close_session(random_lanes[k], random_sessions[k], 1'b1);
+        random_add();
+        open_session(random_lanes[k], random_sessions[k]);
+      end else begin
+        lane_down(random_lanes[k]);
+      end
+    endfunction
+
+    task test_random_walks(string flavor);
+      ready_percent = (flavor == "busy") ? 60 : 100;
+      gap_percent   = (flavor == "busy") ? 15 : 0;
+      stall_bursts  = (flavor == "busy");
+      random_walk_setup();
+      for (int n = 0; n < random_events; n += 40) begin
+        random_traffic(40);
+        if ($urandom_range(1) == 0) random_walk();
+      end
+      check_state("random walks");
+      $display("random walks: %0d events, %0d fills, %0d reports, %0d market data", seq_next - seq_base,
+               model.fills_done, model.rpt_seq, model.md_seq);
+      foreach (model.reason_count[reason]) begin
+        reason_e name = reason_e'(reason);
+        $display("  reason %0d %s: %0d", reason, name.name(), model.reason_count[reason]);
+      end
+    endtask
+
     // ===========================================================================
     // MEASUREMENTS
     // ===========================================================================
@@ -1997,6 +3222,49 @@ package amp_book_pkg;
         abort($sformatf("%.2f and %.2f cycles per further fill, target 6", per_fill[0], per_fill[1]));
     endtask
 
+    // Latency of an aggressor that meets that many resting orders, every third one but the last of its own
+    // account under STP cancel resting.
+    task stp_latency(int items, bit spread, output longint unsigned done);
+      int fills = 0;
+      longint unsigned seq;
+      drain();
+      for (int k = 0; k < items; k++) begin
+        bit twin = (k % 3 == 1) && (k != items - 1);
+        int price = price_of(0, spread ? 300 + k : 300);
+        add(twin ? 2 : 1, twin ? 5 : 1, 0, Sell, ORD_LIMIT, 'h10_000 + coid_count + k, price, 10);
+        if (!twin) fills++;
+      end
+      coid_count += items;
+      drain();
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h20_000 + coid_count, price_of(0, spread ? 300 + items - 1 : 300), 10 * fills);
+      coid_count++;
+      expect_true(last_reports == 1 + 2 * fills + (items - fills), "every resting order filled or cancelled");
+      seq = last_seq;
+      drain();
+      done = done_cycle[seq] - accept_cycle[seq];
+    endtask
+
+    task test_stp_rate();
+      longint unsigned done_one;
+      longint unsigned done_many;
+      real per_item[2];
+      string layout[2] = '{"one_level", "one_per_level"};
+      int many = 17;
+      ready_percent = 100;
+      gap_percent   = 0;
+      start_instrument(0, with_stp(plain_cfg(), STP_RESTING));
+      stp_sessions();
+      for (int spread = 0; spread < 2; spread++) begin
+        stp_latency(1, spread, done_one);
+        stp_latency(many, spread, done_many);
+        per_item[spread] = real'(done_many - done_one) / real'(many - 1);
+        $display("MEASURE stp_fill_rate_%s_cycles_per_item %.2f", layout[spread], per_item[spread]);
+      end
+      check_state("stp rate");
+      if (per_item[0] > 6.0 || per_item[1] > 6.0)
+        abort($sformatf("%.2f and %.2f cycles per further fill or STP cancel, target 6", per_item[0], per_item[1]));
+    endtask
+
     book_out_t held_out;
     logic      held;
 
@@ -2101,6 +3369,16 @@ package amp_book_pkg;
         "reset": test_reset();
         "throughput": test_throughput();
         "fill_rate": test_fill_rate();
+        "defer": test_defer();
+        "defer_wrap": test_defer_wrap();
+        "defer_reuse": test_defer_reuse();
+        "wheel_full": test_wheel_full();
+        "stp": test_stp();
+        "stp_rate": test_stp_rate();
+        "walks": test_walks();
+        "dr12": test_dr12();
+        "random_walks": test_random_walks("busy");
+        "random_walks_fast": test_random_walks("fast");
         default: abort($sformatf("unknown test %s", test_name));
       endcase
 

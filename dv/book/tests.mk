@@ -112,3 +112,63 @@ TESTS += book_hazards
 book_hazards_TOP  := amp_book_tb
 book_hazards_F    := dv/book/book_tb.f
 book_hazards_ARGS := +seed=14 +test=hazards
+
+TESTS += book_defer
+book_defer_TOP  := amp_book_tb
+book_defer_F    := dv/book/book_tb.f
+book_defer_ARGS := +seed=31 +test=defer
+
+TESTS += book_defer_wrap
+book_defer_wrap_TOP  := amp_book_tb
+book_defer_wrap_F    := dv/book/book_tb.f
+book_defer_wrap_ARGS := +seed=32 +test=defer_wrap
+
+TESTS += book_defer_wrap_high
+book_defer_wrap_high_TOP  := amp_book_tb
+book_defer_wrap_high_F    := dv/book/book_tb.f
+book_defer_wrap_high_ARGS := +seed=33 +test=defer_wrap +ts_base=f000000000000000 +seq_base=800000000000
+
+TESTS += book_defer_reuse
+book_defer_reuse_TOP  := amp_book_tb
+book_defer_reuse_F    := dv/book/book_tb.f
+book_defer_reuse_ARGS := +seed=34 +test=defer_reuse +max_cycles=20000000
+
+TESTS += book_wheel_full
+book_wheel_full_TOP  := amp_book_tb
+book_wheel_full_F    := dv/book/book_tb.f
+book_wheel_full_ARGS := +seed=35 +test=wheel_full
+
+TESTS += book_stp
+book_stp_TOP  := amp_book_tb
+book_stp_F    := dv/book/book_tb.f
+book_stp_ARGS := +seed=36 +test=stp
+
+TESTS += book_stp_rate
+book_stp_rate_TOP  := amp_book_tb
+book_stp_rate_F    := dv/book/book_tb.f
+book_stp_rate_ARGS := +seed=37 +test=stp_rate
+
+TESTS += book_walks
+book_walks_TOP  := amp_book_tb
+book_walks_F    := dv/book/book_tb.f
+book_walks_ARGS := +seed=38 +test=walks
+
+TESTS += book_dr12
+book_dr12_TOP  := amp_book_tb
+book_dr12_F    := dv/book/book_tb.f
+book_dr12_ARGS := +seed=39 +test=dr12 +max_cycles=20000000
+
+TESTS += book_random_walks40
+book_random_walks40_TOP  := amp_book_tb
+book_random_walks40_F    := dv/book/book_tb.f
+book_random_walks40_ARGS := +seed=40 +test=random_walks +events=6000
+
+TESTS += book_random_walks41
+book_random_walks41_TOP  := amp_book_tb
+book_random_walks41_F    := dv/book/book_tb.f
+book_random_walks41_ARGS := +seed=41 +test=random_walks
+
+TESTS += book_random_walks_fast42
+book_random_walks_fast42_TOP  := amp_book_tb
+book_random_walks_fast42_F    := dv/book/book_tb.f
+book_random_walks_fast42_ARGS := +seed=42 +test=random_walks_fast
