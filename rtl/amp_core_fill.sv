@@ -5,6 +5,7 @@ module amp_core_fill
 (
     input logic clk,
     input logic rst_n,
+    input logic hold,   // directory hold of the crossing order in stage 3
 
     // stage 0 of a crossing order, six cycles ahead of go
     input  logic         prime_valid,
@@ -90,7 +91,9 @@ module amp_core_fill
   // A fill takes phases 0 to 3. The walker reads the order port in phase 1,
   // the lookahead in phase 0 (regular levels) or 3 (the first level), so the
   // two never meet. Priming happens in stage 0 of the crossing order, which
-  // is phase 1, so the first fill starts in stage 7.
+  // is phase 1, so the first fill starts in stage 7. A directory hold of the
+  // crossing order stops the phase, the go count and the lookahead reads, so
+  // go still comes in phase 3 and the order's own level read is kept.
   walk_state_e       state_q;
   logic        [1:0] phase_q;
   logic        [1:0] phase;
@@ -114,7 +117,7 @@ module amp_core_fill
     if (!rst_n) begin
       phase_q <= 2'd0;
     end else begin
-      phase_q <= phase + 2'd1;
+      phase_q <= phase + 2'(!hold);
     end
   end
 
@@ -257,7 +260,7 @@ module amp_core_fill
 
   assign queue_committed = 3'(queue_count_q) + 3'(fetch_valid_q[0]) + 3'(fetch_valid_q[1]) +
                            3'(fetch_valid_q[2]);
-  assign fetch_issue = lookahead_on && !prime && phase == 2'd2 && found_count_q != '0 &&
+  assign fetch_issue = lookahead_on && !prime && !hold && phase == 2'd2 && found_count_q != '0 &&
                        queue_committed < 3'(QueueDepth);
   assign found_pop = fetch_issue;
 
@@ -401,7 +404,7 @@ module amp_core_fill
           end
         end
         WALK_PRIMED: begin
-          go_count_q <= go_count_q + 3'd1;
+          go_count_q <= go_count_q + 3'(!hold);
           if (go) begin
             state_q    <= WALK_RUN;
             dry_q      <= start.dry;
@@ -571,6 +574,7 @@ module amp_core_fill
     dir_req.op = DIR_DELETE;
     dir_req.key = dir_key(3'(current_rec_q.lane), current_rec_q.session, current_rec_q.coid);
     dir_req.loc = current_rec_q.dir_loc;
+    dir_req.handle = current_q;
 
     sess_push = removal;
     sess_push_req = '0;

@@ -4,12 +4,13 @@ module amp_dir_cam
 (
     input  logic                    clk,
     input  logic                    rst_n,
-    // insert or delete of one lane's entry
-    input  logic                    write_en,
-    input  logic                    write_insert,
-    input  lane_t                   write_lane,
-    input  dir_key_t                write_key,
-    input  handle_t                 write_handle,
+    // insert and delete of one lane's entry
+    input  logic                    insert_en,
+    input  lane_t                   insert_lane,
+    input  dir_key_t                insert_key,
+    input  handle_t                 insert_handle,
+    input  logic                    delete_en,
+    input  lane_t                   delete_lane,
     // place reservations of lookups for adds
     input  logic                    reserve_en,
     input  lane_t                   reserve_lane,
@@ -32,19 +33,25 @@ module amp_dir_cam
   // ENTRIES
   // ---------------------------------------------------------------------------
   // A reservation set in the same cycle as a release of that lane wins, because
-  // the lookup that sets it is younger than the event that releases.
+  // the lookup that sets it is younger than the event that releases. A delete
+  // lands one cycle after its request and may meet the insert of the next
+  // request, which is younger and wins.
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_entry
-    logic write_hit;
+    logic insert_hit;
+    logic delete_hit;
 
-    assign write_hit = write_en && write_lane == lane_t'(lane);
+    assign insert_hit = insert_en && insert_lane == lane_t'(lane);
+    assign delete_hit = delete_en && delete_lane == lane_t'(lane);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid[lane]    <= 1'b0;
         entry_reserved[lane] <= 1'b0;
       end else begin
-        if (write_hit) begin
-          entry_valid[lane] <= write_insert;
+        if (insert_hit) begin
+          entry_valid[lane] <= 1'b1;
+        end else if (delete_hit) begin
+          entry_valid[lane] <= 1'b0;
         end
         if (reserve_en && reserve_lane == lane_t'(lane)) begin
           entry_reserved[lane] <= 1'b1;
@@ -55,9 +62,9 @@ module amp_dir_cam
     end
 
     always_ff @(posedge clk) begin
-      if (write_hit && write_insert) begin
-        entry_key[lane]    <= write_key;
-        entry_handle[lane] <= write_handle;
+      if (insert_hit) begin
+        entry_key[lane]    <= insert_key;
+        entry_handle[lane] <= insert_handle;
       end
     end
   end

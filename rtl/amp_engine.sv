@@ -27,6 +27,7 @@ module amp_engine
     output trading_state_e                instr_state           [NumInstruments],
     output book_count_t                   count,
     output logic           [NumLanes-1:0] cam_used,
+    output logic                          dir_relocated,
     output count_t                        live_orders,
     output logic                          sweep_done
 );
@@ -46,6 +47,7 @@ module amp_engine
   dir_req_t                                core_dir_req;
   logic                                    dir_core_resp_valid;
   dir_resp_t                               dir_core_resp;
+  logic                                    dir_core_hold;
   logic                                    dir_sweep_done;
 
   logic                                    core_store_rec_en;
@@ -155,6 +157,7 @@ module amp_engine
       .dir_req          (core_dir_req),
       .dir_resp_valid   (dir_core_resp_valid),
       .dir_resp         (dir_core_resp),
+      .dir_hold         (dir_core_hold),
       .rec_en           (core_store_rec_en),
       .rec_we           (core_store_rec_we),
       .rec_addr         (core_store_rec_addr),
@@ -233,6 +236,8 @@ module amp_engine
       .req       (core_dir_req),
       .resp_valid(dir_core_resp_valid),
       .resp      (dir_core_resp),
+      .hold      (dir_core_hold),
+      .relocated (dir_relocated),
       .cam_used  (cam_used)
   );
 

@@ -16,6 +16,7 @@ module amp_match_core
     output dir_req_t  dir_req,
     input  logic      dir_resp_valid,
     input  dir_resp_t dir_resp,
+    input  logic      dir_hold,
 
     // order store
     output logic         rec_en,
@@ -268,7 +269,7 @@ module amp_match_core
       .stage_cam       (lookup_stage_cam),
       .occ_pending     (occ_pending),
       .stage_count     (stage_count),
-      .freeze          (!advance),
+      .freeze          (!advance || dir_hold),
       .out_room        (out_room),
       .sess_room       (sess_room),
       .free_room       (free_room),
@@ -285,10 +286,12 @@ module amp_match_core
   // ---------------------------------------------------------------------------
   // BOOK STAGES
   // ---------------------------------------------------------------------------
+  // A directory hold stops issue and stages 0 to 5 only. Stages 7 to 9 push
+  // every cycle they hold an event, so they drain, and stage 6 gets a bubble.
   amp_core_stage_lookup u_lookup (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .advance              (advance),
+      .advance              (advance && !dir_hold),
       .issue_valid          (issue_valid),
       .issue_event          (issue_event),
       .dir_req_valid        (lookup_dir_valid),
@@ -378,7 +381,7 @@ module amp_match_core
       .clk               (clk),
       .rst_n             (rst_n),
       .advance           (advance),
-      .decided_valid     (decided_valid),
+      .decided_valid     (decided_valid && !dir_hold),
       .decided_event     (decided_event),
       .fill_go           (fill_go),
       .fill_start        (fill_start),
@@ -438,6 +441,7 @@ module amp_match_core
   amp_core_fill u_fill (
       .clk              (clk),
       .rst_n            (rst_n),
+      .hold             (dir_hold),
       .prime_valid      (prime_valid),
       .prime_event      (prime_event),
       .go               (fill_go),

@@ -14,6 +14,7 @@ module amp_match_core_sva
     input logic      out_ready,
     input book_out_t out,
     input logic      advance,
+    input logic      dir_hold,
     input logic      fill_active,
 
     // port requests of the stages and the fill loop
@@ -86,7 +87,8 @@ module amp_match_core_sva
   ));
 
   a_directory_response :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_dir_valid |-> ##3 dir_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_dir_valid |-> ##3 (dir_resp_valid || dir_hold));
 
   a_level_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -196,6 +198,7 @@ bind amp_match_core amp_match_core_sva u_amp_match_core_sva (
     .out_ready         (out_ready),
     .out               (out),
     .advance           (advance),
+    .dir_hold          (dir_hold),
     .fill_active       (fill_active),
     .lookup_dir_valid  (lookup_dir_valid),
     .update_dir_valid  (update_dir_valid),

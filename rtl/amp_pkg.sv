@@ -362,15 +362,15 @@ package amp_pkg;
 
   typedef enum logic [2:0] {
     DIR_NOP     = 3'd0,
-    DIR_LOOKUP  = 3'd1,  // find key; for an add also choose and reserve the insert place
+    DIR_LOOKUP  = 3'd1,  // find key; for an add also choose the insert place, moving an entry
     DIR_INSERT  = 3'd2,  // write key and handle at loc
-    DIR_DELETE  = 3'd3,  // clear loc
+    DIR_DELETE  = 3'd3,  // clear the entry of handle, wherever it is now
     DIR_RELEASE = 3'd4   // drop the CAM reservation of lane after a lookup that did not insert
   } dir_op_e;
 
   typedef struct packed {
     dir_op_e  op;
-    logic     for_add;  // lookup reserves a CAM place when both sets are full
+    logic     for_add;  // lookup may move an entry or reserve a CAM place when both sets are full
     dir_key_t key;
     dir_set_t set0;
     dir_set_t set1;
@@ -387,6 +387,7 @@ package amp_pkg;
   } dir_resp_t;
 
   localparam int unsigned DirLookupLatency = 3;  // request cycle to response cycle
+  localparam int unsigned DirHoldCycles = 7;  // hold of a lookup that tries a move
 
   // ---------------------------------------------------------------------------
   // ORDER STORE

@@ -173,6 +173,7 @@ module amp_top
   book_count_t                   engine_csr_count;
   logic           [NumLanes-1:0] engine_csr_cam_used;
   count_t                        engine_csr_live_orders;
+  logic                          engine_csr_dir_relocated;
 
   amp_engine u_engine (
       .clk                   (clk),
@@ -194,6 +195,7 @@ module amp_top
       .instr_state           (engine_csr_instr_state),
       .count                 (engine_csr_count),
       .cam_used              (engine_csr_cam_used),
+      .dir_relocated         (engine_csr_dir_relocated),
       .live_orders           (engine_csr_live_orders),
       .sweep_done            (engine_top_sweep_done)
   );
@@ -282,5 +284,10 @@ module amp_top
       .egress_report_level   (pub_csr_report_level),
       .egress_md_level       (pub_csr_md_level)
   );
+
+  // The relocation pulse has no counter register yet.
+  logic unused_ok;
+
+  assign unused_ok = &{1'b0, engine_csr_dir_relocated};
 
 endmodule

@@ -22,6 +22,7 @@ interface amp_book_if (
   trading_state_e                instr_state            [NumInstruments];
   book_count_t                   count;
   logic           [NumLanes-1:0] cam_used;
+  logic                          dir_relocated;
   count_t                        live_orders;
   logic                          sweep_done;
 endinterface

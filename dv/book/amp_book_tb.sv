@@ -31,6 +31,7 @@ module amp_book_tb;
       .instr_state           (bus.instr_state),
       .count                 (bus.count),
       .cam_used              (bus.cam_used),
+      .dir_relocated         (bus.dir_relocated),
       .live_orders           (bus.live_orders),
       .sweep_done            (bus.sweep_done)
   );

@@ -23,6 +23,7 @@ package amp_core_model_pkg;
     ts_t         entry_ts;
     int          dir_bank;    // 2 for the lane's CAM entry
     int          dir_set;
+    int          dir_way;
   } order_t;
 
   class book_model;
@@ -37,7 +38,10 @@ package amp_core_model_pkg;
     int next_id;
     int live_count;
     int set_used[int];  // bank * 65536 + set
+    int way_owner[int];  // order id in each used way
     bit cam_used[int];
+    bit prior_valid;  // sets of the last directory lookup
+    int prior_set[2];
     int unsigned match_id;
     int fills;
 
@@ -52,6 +56,7 @@ package amp_core_model_pkg;
       live_count   = 0;
       match_id     = 0;
       fills        = 0;
+      prior_valid  = 1'b0;
     endfunction
 
     function automatic int level_key(int instrument, int side, int level);
@@ -114,21 +119,41 @@ package amp_core_model_pkg;
       return md;
     endfunction
 
+    function automatic int set_count(int bank, int set);
+      return set_used.exists(bank * 65536 + set) ? set_used[bank*65536+set] : 0;
+    endfunction
+
+    function automatic int way_slot(int bank, int set, int way);
+      return (bank * 65536 + set) * DirWays + way;
+    endfunction
+
+    function automatic int free_way(int bank, int set);
+      for (int w = 0; w < DirWays; w++) if (!way_owner.exists(way_slot(bank, set, w))) return w;
+      return -1;
+    endfunction
+
+    function automatic int key_set(bit [79:0] key, int bank);
+      return int'(dir_hash(key[DirKeyWidth-1:0], bank == 0 ? DirHashPoly0 : DirHashPoly1));
+    endfunction
+
     // directory placement of a new key, or full
-    function automatic bit dir_place(bit [79:0] key, int lane, output int bank, output int set);
+    function automatic bit dir_place(bit [79:0] key, int lane, output int bank, output int set,
+                                     output int way);
       int s0;
       int s1;
       int n0;
       int n1;
-      s0 = int'(dir_hash(key[DirKeyWidth-1:0], DirHashPoly0));
-      s1 = int'(dir_hash(key[DirKeyWidth-1:0], DirHashPoly1));
-      n0 = set_used.exists(s0) ? set_used[s0] : 0;
-      n1 = set_used.exists(65536 + s1) ? set_used[65536+s1] : 0;
+      s0 = key_set(key, 0);
+      s1 = key_set(key, 1);
+      n0 = set_count(0, s0);
+      n1 = set_count(1, s1);
       if (n0 < DirWays || n1 < DirWays) begin
         bank = (n1 < n0) ? 1 : 0;
         set  = bank ? s1 : s0;
+        way  = free_way(bank, set);
         return 1'b1;
       end
+      way = 0;
       if (!(cam_used.exists(lane) && cam_used[lane])) begin
         bank = 2;
         set  = lane;
@@ -144,8 +169,8 @@ package amp_core_model_pkg;
         cam_used[orders[id].dir_set] = 1'b1;
       end else begin
         set_used[orders[id].dir_bank*65536+orders[id].dir_set] =
-            (set_used.exists(orders[id].dir_bank * 65536 + orders[id].dir_set) ?
-             set_used[orders[id].dir_bank*65536+orders[id].dir_set] : 0) + 1;
+            set_count(orders[id].dir_bank, orders[id].dir_set) + 1;
+        way_owner[way_slot(orders[id].dir_bank, orders[id].dir_set, orders[id].dir_way)] = id;
       end
     endfunction
 
@@ -154,7 +179,47 @@ package amp_core_model_pkg;
         cam_used[orders[id].dir_set] = 1'b0;
       end else begin
         set_used[orders[id].dir_bank*65536+orders[id].dir_set]--;
+        way_owner.delete(way_slot(orders[id].dir_bank, orders[id].dir_set, orders[id].dir_way));
       end
+    endfunction
+
+    // Every front-valid new, cancel and replace looks its key up. An add that
+    // finds both sets full first moves the first resident, bank 0 ways 0 to 3
+    // then bank 1, whose set in the other bank has a free way and was not
+    // looked up by the lookup before.
+    function automatic void dir_lookup(bit [79:0] key, bit for_add);
+      int sets [2];
+      bit full;
+      sets[0] = key_set(key, 0);
+      sets[1] = key_set(key, 1);
+      full = set_count(0, sets[0]) == DirWays && set_count(1, sets[1]) == DirWays;
+      if (for_add && full && !by_key.exists(key)) begin : probe
+        for (int bank = 0; bank < 2; bank++) begin
+          for (int way = 0; way < DirWays; way++) begin
+            int id;
+            int other;
+            int target;
+            bit room;
+            bit excluded;
+            id = way_owner[way_slot(bank, sets[bank], way)];
+            other = 1 - bank;
+            target =
+                key_set(order_key(orders[id].lane, orders[id].session, orders[id].coid), other);
+            room = set_count(other, target) < DirWays;
+            excluded = prior_valid && target == prior_set[other];
+            if (room && !excluded) begin
+              dir_remove(id);
+              orders[id].dir_bank = other;
+              orders[id].dir_set  = target;
+              orders[id].dir_way  = free_way(other, target);
+              dir_add(id);
+              disable probe;
+            end
+          end
+        end
+      end
+      prior_valid = 1'b1;
+      prior_set   = sets;
     endfunction
 
     function automatic void unqueue(int id);
@@ -312,6 +377,7 @@ package amp_core_model_pkg;
       bit [79:0] key;
       int bank;
       int set;
+      int way;
       int limit;
       qty_t leaves;
       qty_t filled;
@@ -320,13 +386,13 @@ package amp_core_model_pkg;
       side   = int'(ev.msg.side);
       market = ev.msg.order_type == ORD_MARKET;
       key    = order_key(int'(ev.lane), int'(ev.msg.session), ev.msg.coid);
-      reason = RSN_NONE;
+      reason = order_checks(ev, market);
+      if (reason == RSN_NONE) dir_lookup(key, 1'b1);
       if (!session_open(ev)) reason = RSN_SESSION_CLOSED;
-      else reason = order_checks(ev, market);
       if (reason == RSN_NONE) begin
         if (by_key.exists(key)) reason = RSN_DUPLICATE_ID;
         else if (live_count >= NumOrders) reason = RSN_STORE_FULL;
-        else if (!dir_place(key, int'(ev.lane), bank, set)) reason = RSN_DIRECTORY_FULL;
+        else if (!dir_place(key, int'(ev.lane), bank, set, way)) reason = RSN_DIRECTORY_FULL;
       end
       if (reason != RSN_NONE) begin
         x.reports.push_back(echo(ev, RPT_REJECT, reason));
@@ -363,6 +429,7 @@ package amp_core_model_pkg;
         o.entry_ts      = ev.ts;
         o.dir_bank      = bank;
         o.dir_set       = set;
+        o.dir_way       = way;
         orders[next_id] = o;
         by_key[key]     = next_id;
         dir_add(next_id);
@@ -424,6 +491,7 @@ package amp_core_model_pkg;
     function automatic void do_cancel(event_t ev, event_expect x);
       int id;
       reason_e reason;
+      dir_lookup(order_key(int'(ev.lane), int'(ev.msg.session), ev.msg.coid), 1'b0);
       if (!session_open(ev)) reason = RSN_SESSION_CLOSED;
       else reason = order_found(ev, id);
       if (reason != RSN_NONE) begin
@@ -442,8 +510,11 @@ package amp_core_model_pkg;
       order_t o;
       qty_t leaves;
       qty_t filled;
+      reason = order_checks(ev, 1'b0);
+      if (reason == RSN_NONE) begin
+        dir_lookup(order_key(int'(ev.lane), int'(ev.msg.session), ev.msg.coid), 1'b0);
+      end
       if (!session_open(ev)) reason = RSN_SESSION_CLOSED;
-      else reason = order_checks(ev, 1'b0);
       if (reason == RSN_NONE) reason = order_found(ev, id);
       if (reason != RSN_NONE) begin
         x.reports.push_back(echo(ev, RPT_REJECT, reason));

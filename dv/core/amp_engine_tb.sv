@@ -30,6 +30,7 @@ module amp_engine_tb;
   trading_state_e                instr_state            [NumInstruments];
   book_count_t                   count;
   logic           [NumLanes-1:0] cam_used;
+  logic                          dir_relocated;
   count_t                        live_orders;
   logic                          sweep_done;
 
@@ -53,6 +54,7 @@ module amp_engine_tb;
       .instr_state           (instr_state),
       .count                 (count),
       .cam_used              (cam_used),
+      .dir_relocated         (dir_relocated),
       .live_orders           (live_orders),
       .sweep_done            (sweep_done)
   );

@@ -19,6 +19,8 @@ module amp_order_directory_tb;
   dir_req_t                 req;
   logic                     resp_valid;
   dir_resp_t                resp;
+  logic                     hold;
+  logic                     relocated;
   logic      [NumLanes-1:0] cam_used;
 
   amp_order_directory dut (
@@ -29,6 +31,8 @@ module amp_order_directory_tb;
       .req(req),
       .resp_valid(resp_valid),
       .resp(resp),
+      .hold(hold),
+      .relocated(relocated),
       .cam_used(cam_used)
   );
 
@@ -37,21 +41,51 @@ module amp_order_directory_tb;
   // ---------------------------------------------------------------------------
   // MODEL
   // ---------------------------------------------------------------------------
-  handle_t                   model_handle   [dir_key_t];
-  dir_loc_t                  model_loc      [dir_key_t];
-  bit          [DirWays-1:0] model_ways     [ DirBanks] [DirSetsPerBank];
-  bit                        model_cam_valid[ NumLanes];
-  bit                        model_reserved [ NumLanes];
-  int unsigned               cam_peak;
+  handle_t model_handle[dir_key_t];
+  dir_loc_t model_loc[dir_key_t];
+  bit [DirWays-1:0] model_ways[DirBanks][DirSetsPerBank];
+  dir_key_t model_resident[int];  // key in each used way
+  bit model_cam_valid[NumLanes];
+  bit model_reserved[NumLanes];
+  bit prior_valid;  // sets of the last lookup
+  dir_set_t prior_set[DirBanks];
+  int unsigned cam_peak;
+  int unsigned probes;
+  int unsigned moves;
 
   function automatic void model_reset();
     model_handle.delete();
     model_loc.delete();
+    model_resident.delete();
     for (int bank = 0; bank < DirBanks; bank++)
     for (int set = 0; set < DirSetsPerBank; set++) model_ways[bank][set] = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
       model_cam_valid[lane] = 1'b0;
       model_reserved[lane]  = 1'b0;
+    end
+    prior_valid = 1'b0;
+  endfunction
+
+  function automatic int way_index(input dir_loc_t loc);
+    return (int'(loc.bank) * DirSetsPerBank + int'(loc.set)) * DirWays + int'(loc.way);
+  endfunction
+
+  function automatic void model_place(input dir_key_t key, input dir_loc_t loc);
+    model_loc[key] = loc;
+    if (loc.cam) begin
+      model_cam_valid[loc.set] = 1'b1;
+    end else begin
+      model_ways[loc.bank][loc.set][loc.way] = 1'b1;
+      model_resident[way_index(loc)] = key;
+    end
+  endfunction
+
+  function automatic void model_unplace(input dir_loc_t loc);
+    if (loc.cam) begin
+      model_cam_valid[loc.set] = 1'b0;
+    end else begin
+      model_ways[loc.bank][loc.set][loc.way] = 1'b0;
+      model_resident.delete(way_index(loc));
     end
   endfunction
 
@@ -63,6 +97,10 @@ module amp_order_directory_tb;
     return dir_hash(key, DirHashPoly1);
   endfunction
 
+  function automatic dir_set_t bank_hash(input dir_key_t key, input int bank);
+    return bank == 0 ? hash0(key) : hash1(key);
+  endfunction
+
   function automatic int unsigned key_lane(input dir_key_t key);
     return int'(key[DirKeyWidth-1-:3]);
   endfunction
@@ -71,63 +109,93 @@ module amp_order_directory_tb;
     return $countones(ways);
   endfunction
 
-  // expected response of a lookup; for an add it also reserves as the rules say
-  function automatic dir_resp_t model_lookup(input dir_key_t key, input bit for_add);
+  // Move the first resident of the two full sets whose set in the other bank
+  // has a free way, skipping the sets of the lookup before this one.
+  function automatic bit model_move(input dir_set_t sets[DirBanks], output dir_loc_t freed);
+    for (int bank = 0; bank < DirBanks; bank++) begin
+      for (int way = 0; way < DirWays; way++) begin
+        dir_loc_t from = '{cam: 1'b0, bank: 1'(bank), way: DirWayWidth'(way), set: sets[bank]};
+        dir_key_t resident = model_resident[way_index(from)];
+        int other = 1 - bank;
+        dir_set_t target = bank_hash(resident, other);
+        bit [DirWays-1:0] used = model_ways[other][target];
+        if (used != '1 && !(prior_valid && target == prior_set[other])) begin
+          int free_way = 0;
+          while (used[free_way]) free_way++;
+          model_unplace(from);
+          model_place(resident,
+                      '{cam: 1'b0, bank: 1'(other), way: DirWayWidth'(free_way), set: target});
+          freed = from;
+          return 1'b1;
+        end
+      end
+    end
+    freed = '0;
+    return 1'b0;
+  endfunction
+
+  // expected response of a lookup, with the moves and reservations it makes
+  function automatic dir_resp_t model_lookup(input dir_key_t key, input bit for_add,
+                                             output bit probe, output bit moved);
     dir_resp_t expected;
-    dir_set_t set0 = hash0(key);
-    dir_set_t set1 = hash1(key);
-    int unsigned count0 = count_ways(model_ways[0][set0]);
-    int unsigned count1 = count_ways(model_ways[1][set1]);
+    dir_set_t sets[DirBanks];
+    int unsigned count0;
+    int unsigned count1;
     int unsigned lane = key_lane(key);
+    sets[0] = hash0(key);
+    sets[1] = hash1(key);
+    count0 = count_ways(model_ways[0][sets[0]]);
+    count1 = count_ways(model_ways[1][sets[1]]);
     expected = '0;
+    probe = 1'b0;
+    moved = 1'b0;
     if (model_handle.exists(key)) begin
       expected.hit = 1'b1;
       expected.handle = model_handle[key];
       expected.hit_loc = model_loc[key];
     end
-    if (count0 == DirWays && count1 == DirWays) begin
-      expected.insert_loc = '{cam: 1'b1, bank: 1'b0, way: '0, set: dir_set_t'(lane)};
-      if (!expected.hit) begin
-        if (model_cam_valid[lane] || model_reserved[lane]) begin
-          expected.full = 1'b1;
-        end else if (for_add) begin
-          model_reserved[lane] = 1'b1;
-        end
+    if (count0 == DirWays && count1 == DirWays && for_add && !expected.hit) begin
+      dir_loc_t freed;
+      probe = 1'b1;
+      probes++;
+      moved = model_move(sets, freed);
+      if (moved) begin
+        moves++;
+        expected.insert_loc = freed;
+      end else begin
+        expected.insert_loc = '{cam: 1'b1, bank: 1'b0, way: '0, set: dir_set_t'(lane)};
+        if (model_cam_valid[lane] || model_reserved[lane]) expected.full = 1'b1;
+        else model_reserved[lane] = 1'b1;
       end
+    end else if (count0 == DirWays && count1 == DirWays) begin
+      expected.insert_loc = '{cam: 1'b1, bank: 1'b0, way: '0, set: dir_set_t'(lane)};
+      expected.full = !expected.hit && (model_cam_valid[lane] || model_reserved[lane]);
     end else begin
       int bank = (count1 < count0) ? 1 : 0;
-      bit [DirWays-1:0] ways = model_ways[bank][bank==0?set0 : set1];
+      bit [DirWays-1:0] ways = model_ways[bank][sets[bank]];
       int way = 0;
       while (ways[way]) way++;
       expected.insert_loc = '{
           cam: 1'b0,
           bank: 1'(bank),
           way: DirWayWidth'(way),
-          set: bank == 0 ? set0 : set1
+          set: sets[bank]
       };
     end
+    prior_valid = 1'b1;
+    prior_set   = sets;
     return expected;
   endfunction
 
   function automatic void model_insert(input dir_key_t key, input handle_t handle,
                                        input dir_loc_t loc);
     model_handle[key] = handle;
-    model_loc[key] = loc;
-    if (loc.cam) begin
-      model_cam_valid[loc.set] = 1'b1;
-    end else begin
-      model_ways[loc.bank][loc.set][loc.way] = 1'b1;
-    end
+    model_place(key, loc);
     model_reserved[key_lane(key)] = 1'b0;
   endfunction
 
   function automatic void model_delete(input dir_key_t key);
-    dir_loc_t loc = model_loc[key];
-    if (loc.cam) begin
-      model_cam_valid[loc.set] = 1'b0;
-    end else begin
-      model_ways[loc.bank][loc.set][loc.way] = 1'b0;
-    end
+    model_unplace(model_loc[key]);
     model_handle.delete(key);
     model_loc.delete(key);
   endfunction
@@ -139,28 +207,44 @@ module amp_order_directory_tb;
     dir_resp_t expected;
     dir_key_t  key;
     bit        for_add;
+    bit        probe;
+    bit        moved;
   } pending_t;
 
   pending_t pending[$];
   dir_resp_t last_resp;
   int unsigned lookups_checked;
+  longint unsigned hold_cycles;
 
-  // The response queue is checked at fixed latency by this block.
+  // Responses are checked at the latency the model gives by this block, and a
+  // hold is expected exactly while the oldest lookup probes.
   longint unsigned lookup_cycles[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (req_valid && req.op == DIR_LOOKUP) lookup_cycles.push_back(cycle);
+      if (hold) hold_cycles++;
+      if (req_valid && hold) fail("request driven during a hold");
+      if (relocated && !resp_valid) fail("relocation pulse without a response");
       if (resp_valid) begin
         pending_t item;
         longint unsigned issued;
         if (pending.size() == 0 || lookup_cycles.size() == 0) begin
           fail("response without a lookup");
         end else begin
-          item   = pending.pop_front();
-          issued = lookup_cycles.pop_front();
-          if (cycle - issued != DirLookupLatency) begin
-            fail($sformatf("response after %0d cycles", cycle - issued));
+          longint unsigned latency;
+          item    = pending.pop_front();
+          issued  = lookup_cycles.pop_front();
+          latency = DirLookupLatency + (item.probe ? DirHoldCycles : 0);
+          if (cycle - issued != latency) begin
+            fail(
+                $sformatf(
+                "key %h: response after %0d cycles, expected %0d", item.key, cycle - issued, latency
+                ));
+          end
+          if (relocated !== item.moved) begin
+            fail($sformatf(
+                 "key %h: relocation pulse %b, expected %b", item.key, relocated, item.moved));
           end
           check_resp(item, resp);
           last_resp = resp;
@@ -196,10 +280,18 @@ module amp_order_directory_tb;
     @(negedge clk);
   endtask
 
-  // one request in the next cycle
+  // One request in the next free cycle. No request goes out during a hold, and
+  // no lookup in the two cycles after a lookup for an add. A delete carries the
+  // handle of its key and whatever location the caller gives.
+  longint unsigned add_lookup_cycle;
+  bit              add_lookup_seen;
+
   task automatic issue(input dir_op_e op, input dir_key_t key, input bit for_add = 1'b0,
                        input dir_loc_t loc = '0, input handle_t handle = '0);
     pending_t item;
+    while (hold || (op == DIR_LOOKUP && add_lookup_seen && cycle - add_lookup_cycle < 3)) begin
+      idle_cycle();
+    end
     req_valid = 1'b1;
     req.op = op;
     req.for_add = for_add;
@@ -207,13 +299,17 @@ module amp_order_directory_tb;
     req.set0 = hash0(key);
     req.set1 = hash1(key);
     req.loc = loc;
-    req.handle = handle;
+    req.handle = (op == DIR_DELETE) ? model_handle[key] : handle;
     case (op)
       DIR_LOOKUP: begin
         item.key = key;
         item.for_add = for_add;
-        item.expected = model_lookup(key, for_add);
+        item.expected = model_lookup(key, for_add, item.probe, item.moved);
         pending.push_back(item);
+        if (for_add) begin
+          add_lookup_seen  = 1'b1;
+          add_lookup_cycle = cycle;
+        end
       end
       DIR_INSERT: model_insert(key, handle, loc);
       DIR_DELETE: model_delete(key);
@@ -311,18 +407,28 @@ module amp_order_directory_tb;
     return mask;
   endfunction
 
+  // a key of lane with a random session whose sets are set0 and set1
+  function automatic dir_key_t key_for_pair(input dir_set_t set0, input dir_set_t set1,
+                                            input int lane);
+    dir_key_t base = dir_key(3'(lane), session_t'($urandom()), 64'd0);
+    logic [63:0] coid = solve_pair({set0, set1} ^ pair_of(base));
+    dir_key_t key;
+    for (int j = 0; j < null_masks.size(); j++) if ($urandom_range(1)) coid ^= null_masks[j];
+    key = dir_key(3'(lane), base[CoidWidth+:SessionWidth], coid);
+    if (pair_of(key) != {set0, set1}) $fatal(1, "built key misses its sets");
+    return key;
+  endfunction
+
+  function automatic void pair_keys(input dir_set_t set0, input dir_set_t set1, input int lane,
+                                    input int count, ref dir_key_t keys[$]);
+    keys.delete();
+    for (int i = 0; i < count; i++) keys.push_back(key_for_pair(set0, set1, lane));
+  endfunction
+
   // count keys of lane sharing both sets with anchor
   function automatic void colliding_keys(input dir_key_t anchor, input int lane, input int count,
                                          ref dir_key_t keys[$]);
-    dir_key_t base = dir_key(3'(lane), session_t'($urandom()), 64'd0);
-    logic [63:0] offset = solve_pair(pair_of(anchor) ^ pair_of(base));
-    keys.delete();
-    for (int i = 0; i < count; i++) begin
-      logic [63:0] coid = offset;
-      for (int j = 0; j < null_masks.size(); j++) if (((i + 1) >> j) & 1) coid ^= null_masks[j];
-      keys.push_back(dir_key(3'(lane), base[CoidWidth+:SessionWidth], coid));
-      if (pair_of(keys[$]) != pair_of(anchor)) $fatal(1, "built key does not collide");
-    end
+    pair_keys(hash0(anchor), hash1(anchor), lane, count, keys);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -335,6 +441,10 @@ module amp_order_directory_tb;
     pending.delete();
     lookup_cycles.delete();
     model_reset();
+    probes = 0;
+    moves = 0;
+    hold_cycles = 0;
+    add_lookup_seen = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -524,7 +634,7 @@ module amp_order_directory_tb;
         end else if (!model_handle.exists(key) && $urandom_range(1) == 0) begin
           bit full;
           dir_loc_t loc;
-          add_key(key, handle_t'(i), full, loc);
+          add_key(key, handle_t'(2000 + i), full, loc);
         end else begin
           issue(DIR_LOOKUP, key);
         end
@@ -553,6 +663,222 @@ module amp_order_directory_tb;
     test_random();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // RELOCATION
+  // ---------------------------------------------------------------------------
+  function automatic void expect_loc(input string label, input dir_loc_t got,
+                                     input dir_loc_t expected);
+    if (got !== expected) fail($sformatf("%s: place %p, expected %p", label, got, expected));
+  endfunction
+
+  function automatic dir_loc_t way_loc(input int bank, input dir_set_t set, input int way);
+    return '{cam: 1'b0, bank: 1'(bank), way: DirWayWidth'(way), set: set};
+  endfunction
+
+  task automatic add_all(ref dir_key_t keys[$], input int first_handle);
+    for (int i = 0; i < keys.size(); i++) begin
+      bit full;
+      dir_loc_t loc;
+      add_key(keys[i], handle_t'(first_handle + i), full, loc);
+      if (full || loc.cam) fail($sformatf("setup key %h did not get a way", keys[i]));
+    end
+  endtask
+
+  // key of keys that sits in bank at way
+  function automatic dir_key_t resident_of(ref dir_key_t keys[$], input int bank, input int way);
+    foreach (keys[i]) begin
+      if (model_handle.exists(
+              keys[i]
+          ) && !model_loc[keys[i]].cam && model_loc[keys[i]].bank == 1'(bank) &&
+              model_loc[keys[i]].way == DirWayWidth'(way))
+        return keys[i];
+    end
+    $fatal(1, "no resident in bank %0d way %0d", bank, way);
+  endfunction
+
+  // Set a (bank 0) holds keys whose bank 1 set is x, set b (bank 1) keys whose
+  // bank 0 set is y, and x and y start full. Adds of pair (a, b) then find both
+  // sets full and can move only into x or y.
+  task automatic test_relocate();
+    dir_set_t a = dir_set_t'(101);
+    dir_set_t b = dir_set_t'(202);
+    dir_set_t c = dir_set_t'(303);
+    dir_set_t x = dir_set_t'(404);
+    dir_set_t y = dir_set_t'(505);
+    dir_set_t w = dir_set_t'(606);
+    dir_set_t z = dir_set_t'(707);
+    dir_set_t q = dir_set_t'(808);
+    dir_key_t cx[$];
+    dir_key_t ax[$];
+    dir_key_t yw[$];
+    dir_key_t yb[$];
+    dir_key_t ab[$];
+    dir_key_t zq[$];
+    dir_key_t moved;
+    dir_key_t freed_key;
+    dir_loc_t moved_from;
+    bit full;
+    dir_loc_t loc;
+    build_null_space();
+    pair_keys(c, x, 1, 8, cx);
+    pair_keys(a, x, 2, 4, ax);
+    pair_keys(y, w, 3, 8, yw);
+    pair_keys(y, b, 4, 4, yb);
+    pair_keys(a, b, 5, 6, ab);
+    pair_keys(z, q, 6, 8, zq);
+    add_all(cx, 1000);
+    add_all(ax, 1100);
+    add_all(yw, 1200);
+    add_all(yb, 1300);
+    add_all(zq, 1400);
+    foreach (ax[i]) if (model_loc[ax[i]] !== way_loc(0, a, i)) fail("set a not filled in order");
+    foreach (yb[i]) if (model_loc[yb[i]] !== way_loc(1, b, i)) fail("set b not filled in order");
+
+    // every target full: the overflow entry, then DIRECTORY_FULL
+    add_key(ab[0], 1500, full, loc);
+    if (full || !loc.cam || loc.set != dir_set_t'(5)) fail("no move and no overflow entry");
+    add_key(ab[1], 1501, full, loc);
+    if (!full) fail("every target and the overflow entry full, but not refused");
+
+    // a way of x freed by the lookup just before: x is not a target
+    freed_key = resident_of(cx, 1, 1);
+    remove_key(freed_key);
+    add_key(ab[1], 1501, full, loc);
+    if (!full) fail("moved into the set of the lookup just before");
+
+    // the same add after another lookup moves bank 0 way 0 into x
+    issue(DIR_LOOKUP, random_key());
+    moved = ax[0];
+    moved_from = model_loc[moved];
+    add_key(ab[1], 1501, full, loc);
+    if (full) fail("refused although a resident could move");
+    expect_loc("add after a move", loc, way_loc(0, a, 0));
+    expect_loc("moved entry", model_loc[moved], way_loc(1, x, 1));
+    issue(DIR_LOOKUP, moved);
+    issue(DIR_LOOKUP, ab[1]);
+    wait_responses();
+    expect_loc("moved entry found", last_resp.hit_loc, way_loc(0, a, 0));
+
+    // a delete by handle clears the new place, not the old one it was given
+    issue(DIR_DELETE, moved, 1'b0, moved_from);
+    issue(DIR_LOOKUP, moved);
+    issue(DIR_LOOKUP, ab[1]);
+    wait_responses();
+    if (!last_resp.hit) fail("delete after a move cleared the old place");
+
+    // x full again, a way of y free: bank 1 way 0 moves into y
+    add_key(freed_key, 1001, full, loc);
+    expect_loc("x filled again", loc, way_loc(1, x, 1));
+    remove_key(resident_of(yw, 0, 2));
+    issue(DIR_LOOKUP, random_key());
+    moved = yb[0];
+    add_key(ab[2], 1502, full, loc);
+    expect_loc("add after a bank 1 move", loc, way_loc(1, b, 0));
+    expect_loc("bank 1 entry moved", model_loc[moved], way_loc(0, y, 2));
+    remove_key(moved);
+
+    // The lookup just before adds into y and inserts right behind this one.
+    // y is not a target, so the add is refused whether or not the insert lands
+    // before the probe.
+    begin
+      dir_key_t  into_y = key_for_pair(y, q, 6);
+      dir_resp_t first;
+      issue(DIR_LOOKUP, into_y, 1'b1);
+      wait_responses();
+      first = last_resp;
+      expect_loc("add into y", first.insert_loc, way_loc(0, y, 2));
+      issue(DIR_LOOKUP, ab[3], 1'b1);
+      idle_cycle();
+      issue(DIR_INSERT, into_y, 1'b0, first.insert_loc, 1600);
+      wait_responses();
+      if (!last_resp.full) fail("add moved into the set of a pending insert");
+      issue(DIR_RELEASE, ab[3]);
+
+      // the same with a delete by handle right behind
+      issue(DIR_LOOKUP, into_y);
+      issue(DIR_LOOKUP, ab[3], 1'b1);
+      idle_cycle();
+      issue(DIR_DELETE, into_y, 1'b0, '0);
+      wait_responses();
+      if (!last_resp.full) fail("add moved into the set of a pending delete");
+      issue(DIR_RELEASE, ab[3]);
+    end
+    $display("relocation: %0d probes, %0d moves", probes, moves);
+    if (moves != 2) fail($sformatf("%0d moves, expected 2", moves));
+  endtask
+
+  localparam int PoolSets = 6;
+  dir_set_t pool_set[DirBanks][PoolSets];
+
+  function automatic dir_key_t pool_key();
+    int first = $urandom_range(PoolSets - 1);
+    int second = $urandom_range(PoolSets - 1);
+    int lane = $urandom_range(NumLanes - 1);
+    return key_for_pair(pool_set[0][first], pool_set[1][second], lane);
+  endfunction
+
+  // Keys over six sets per bank keep both sets of many adds full, so moves,
+  // refused targets, overflow entries and DIRECTORY_FULL all occur. An add's
+  // insert may follow the next lookup by two cycles, as in the match core,
+  // when the two share no set.
+  task automatic test_churn();
+    dir_key_t live_keys[$];
+    handle_t free_handles[$];
+    int unsigned refused = 0;
+    build_null_space();
+    for (int i = 0; i < PoolSets; i++) begin
+      pool_set[0][i] = dir_set_t'(37 * i + 11);
+      pool_set[1][i] = dir_set_t'(53 * i + 7);
+    end
+    for (int h = 0; h < 256; h++) free_handles.push_back(handle_t'(h));
+    for (int step = 0; step < 20000; step++) begin
+      int unsigned pick = $urandom_range(99);
+      dir_key_t key = pool_key();
+      if (live_keys.size() > 0 && (pick < 30 || live_keys.size() > 60)) begin
+        int index = $urandom_range(live_keys.size() - 1);
+        dir_key_t gone = live_keys[index];
+        free_handles.push_back(model_handle[gone]);
+        if ($urandom_range(1)) remove_key(gone);
+        else issue(DIR_DELETE, gone, 1'b0, dir_loc_t'($urandom()));
+        live_keys.delete(index);
+      end else if (pick < 75) begin
+        bit full;
+        dir_loc_t loc;
+        add_key(key, free_handles[0], full, loc);
+        if (full) refused++;
+        else live_keys.push_back(key);
+        if (!full) void'(free_handles.pop_front());
+      end else if (pick < 90) begin
+        // add whose insert lands behind the next lookup
+        dir_key_t  next = pool_key();
+        dir_resp_t first;
+        issue(DIR_LOOKUP, key, 1'b1);
+        wait_responses();
+        first = last_resp;
+        if (live_keys.size() > 0 && $urandom_range(1))
+          next = live_keys[$urandom_range(live_keys.size()-1)];
+        if (hash0(next) == hash0(key) || hash1(next) == hash1(key)) next = random_key();
+        issue(DIR_LOOKUP, next, !model_handle.exists(next));
+        idle_cycle();
+        if (first.hit || first.full) begin
+          issue(DIR_RELEASE, key);
+          if (first.full) refused++;
+        end else begin
+          issue(DIR_INSERT, key, 1'b0, first.insert_loc, free_handles.pop_front());
+          live_keys.push_back(key);
+        end
+        wait_responses();
+        if (!last_resp.hit) issue(DIR_RELEASE, next);
+      end else begin
+        issue(DIR_LOOKUP, key);
+      end
+    end
+    wait_responses();
+    $display("churn: %0d probes, %0d moves, %0d adds refused, %0d keys live", probes, moves,
+             refused, live_keys.size());
+    if (moves < 100 || refused < 10) fail("churn too light to cover moves and refusals");
+  endtask
+
   string test_name;
   int unsigned seed;
 
@@ -570,11 +896,15 @@ module amp_order_directory_tb;
       "delete": test_delete_way();
       "forward": test_forward();
       "reset": test_reset();
+      "relocate": test_relocate();
+      "churn": test_churn();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (5) @(posedge clk);
     if (pending.size() != 0) fail($sformatf("%0d lookups never answered", pending.size()));
-    $display("%0d lookups checked", lookups_checked);
+    $display("%0d lookups checked, %0d cycles held", lookups_checked, hold_cycles);
+    if (hold_cycles != longint'(probes) * DirHoldCycles)
+      fail("hold cycles do not match the probes");
     finish_test();
   end
 

@@ -57,3 +57,13 @@ TESTS += dir_reset
 dir_reset_TOP  := amp_order_directory_tb
 dir_reset_F    := dv/front/dir_tb.f
 dir_reset_ARGS := +seed=6 +test=reset
+
+TESTS += dir_relocate
+dir_relocate_TOP  := amp_order_directory_tb
+dir_relocate_F    := dv/front/dir_tb.f
+dir_relocate_ARGS := +seed=7 +test=relocate
+
+TESTS += dir_churn
+dir_churn_TOP  := amp_order_directory_tb
+dir_churn_F    := dv/front/dir_tb.f
+dir_churn_ARGS := +seed=8 +test=churn

@@ -450,8 +450,12 @@ package amp_ref_model_pkg;
     amp_level levels[int];
     bit [NumLevels-1:0] occupied[NumInstruments*2];  // per instrument and side
     amp_order directory[string];
-    bit way_used[int];
+    amp_order way_used[int];  // resident of every used way
     bit cam_used[NumLanes];
+    bit prior_valid;  // sets of the last directory lookup
+    int prior_set[2];
+    longint unsigned dir_probes;  // adds that found both sets full
+    longint unsigned dir_moves;
     int next_handle;
 
     // counters
@@ -503,6 +507,9 @@ package amp_ref_model_pkg;
       foreach (occupied[k]) occupied[k] = '0;
       directory.delete();
       way_used.delete();
+      prior_valid = 0;
+      dir_probes  = 0;
+      dir_moves   = 0;
       next_handle = 0;
       events_done = 0;
       fills_done  = 0;
@@ -850,7 +857,7 @@ package amp_ref_model_pkg;
 
     function void dir_insert(amp_order order, int slot);
       order.dir_slot = slot;
-      if (slot >= 0) way_used[slot] = 1;
+      if (slot >= 0) way_used[slot] = order;
       else cam_used[-1-slot] = 1;
       directory[dir_name(order.lane, order.session, order.coid)] = order;
     endfunction
@@ -859,6 +866,46 @@ package amp_ref_model_pkg;
       if (order.dir_slot >= 0) way_used.delete(order.dir_slot);
       else cam_used[-1-order.dir_slot] = 0;
       directory.delete(dir_name(order.lane, order.session, order.coid));
+    endfunction
+
+    function int key_set(int lane, int session, longint unsigned coid, int bank);
+      dir_key_t key = dir_key(3'(lane), session_t'(session), coid);
+      return int'(dir_hash(key, bank == 0 ? DirHashPoly0 : DirHashPoly1));
+    endfunction
+
+    // The lookup of every new, cancel and replace that passed the front checks.
+    // An add of a new key that finds both sets full first moves one resident
+    // into its set of the other bank: the first of bank 0 ways 0 to 3, then
+    // bank 1, whose other set has a free way and is not a set the lookup before
+    // looked up. It goes to the lowest free way there.
+    function void dir_lookup(int lane, int session, longint unsigned coid, bit for_add);
+      int sets [2];
+      bit full;
+      sets[0] = key_set(lane, session, coid, 0);
+      sets[1] = key_set(lane, session, coid, 1);
+      full = ways_used(0, sets[0]) == DirWays && ways_used(1, sets[1]) == DirWays;
+      if (for_add && full && dir_find(lane, session, coid) == null) begin : probe
+        dir_probes++;
+        for (int bank = 0; bank < 2; bank++) begin
+          for (int way = 0; way < DirWays; way++) begin
+            amp_order resident = way_used[way_slot(bank, sets[bank], way)];
+            int other = 1 - bank;
+            int target = key_set(resident.lane, resident.session, resident.coid, other);
+            bit excluded = prior_valid && target == prior_set[other];
+            if (ways_used(other, target) < DirWays && !excluded) begin
+              int free_way = 0;
+              while (way_used.exists(way_slot(other, target, free_way))) free_way++;
+              way_used.delete(resident.dir_slot);
+              resident.dir_slot = way_slot(other, target, free_way);
+              way_used[resident.dir_slot] = resident;
+              dir_moves++;
+              disable probe;
+            end
+          end
+        end
+      end
+      prior_valid = 1;
+      prior_set   = sets;
     endfunction
 
     function amp_order dir_find(int lane, int session, longint unsigned coid);
@@ -965,10 +1012,15 @@ package amp_ref_model_pkg;
 
     // validation steps shared by new and replace
     function int order_checks(event_t ev, bit is_market);
+      if (!is_open(ev.lane, ev.msg.session)) return RSN_SESSION_CLOSED;
+      return front_checks(ev, is_market);
+    endfunction
+
+    // checks made before the book, which decide whether the event looks up its key
+    function int front_checks(event_t ev, bit is_market);
       int instrument = ev.msg.instrument;
       instr_entry_t entry = live[instrument];
       longint offset;
-      if (!is_open(ev.lane, ev.msg.session)) return RSN_SESSION_CLOSED;
       if (entry.state != TS_CONTINUOUS) return RSN_STATE;
       if (ev.msg.qty == 0) return RSN_QTY_ZERO;
       if (ev.msg.qty > entry.cfg.max_qty) return RSN_QTY_MAX;
@@ -1056,6 +1108,8 @@ package amp_ref_model_pkg;
       int limit_level;
       rpt_rec_t rec;
 
+      if (front_checks(ev, is_market) == RSN_NONE)
+        dir_lookup(ev.lane, ev.msg.session, ev.msg.coid, 1);
       reason = order_checks(ev, is_market);
       if (reason == RSN_NONE && dir_find(ev.lane, ev.msg.session, ev.msg.coid) != null)
         reason = RSN_DUPLICATE_ID;
@@ -1138,6 +1192,7 @@ package amp_ref_model_pkg;
       amp_order order;
       int reason;
       rpt_rec_t rec;
+      dir_lookup(ev.lane, ev.msg.session, ev.msg.coid, 0);
       if (!is_open(ev.lane, ev.msg.session)) reason = RSN_SESSION_CLOSED;
       else reason = order_lookup(ev, order);
       if (reason != RSN_NONE) begin
@@ -1159,6 +1214,7 @@ package amp_ref_model_pkg;
       int old_level;
       int new_level;
 
+      if (front_checks(ev, 0) == RSN_NONE) dir_lookup(ev.lane, ev.msg.session, ev.msg.coid, 0);
       reason = order_checks(ev, 0);
       if (reason == RSN_NONE) reason = order_lookup(ev, order);
       if (reason != RSN_NONE) begin
