@@ -92,8 +92,8 @@ module amp_core_fill
   // the lookahead in phase 0 (regular levels) or 3 (the first level), so the
   // two never meet. Priming happens in stage 0 of the crossing order, which
   // is phase 1, so the first fill starts in stage 7. A directory hold of the
-  // crossing order stops the phase, the go count and the lookahead reads, so
-  // go still comes in phase 3 and the order's own level read is kept.
+  // crossing order in stage 3 stops the phase at 0 and the go count, so go
+  // still comes in phase 3 and no lookahead read replaces its own level read.
   walk_state_e       state_q;
   logic        [1:0] phase_q;
   logic        [1:0] phase;
@@ -260,7 +260,7 @@ module amp_core_fill
 
   assign queue_committed = 3'(queue_count_q) + 3'(fetch_valid_q[0]) + 3'(fetch_valid_q[1]) +
                            3'(fetch_valid_q[2]);
-  assign fetch_issue = lookahead_on && !prime && !hold && phase == 2'd2 && found_count_q != '0 &&
+  assign fetch_issue = lookahead_on && !prime && phase == 2'd2 && found_count_q != '0 &&
                        queue_committed < 3'(QueueDepth);
   assign found_pop = fetch_issue;
 

@@ -58,6 +58,7 @@ package amp_book_pkg;
     longint unsigned count_events = 0;
     longint unsigned count_fills = 0;
     longint unsigned count_rejects = 0;
+    longint unsigned count_relocations = 0;
     int unsigned     stall_left = 0;
     int              errors = 0;
     string           first_error;
@@ -1312,6 +1313,8 @@ package amp_book_pkg;
       expect_true(model.cam_used[2], "overflow entry of lane 2 used");
       add(2, 3, 0, Sell, ORD_LIMIT, key_a[9], price_of(0, 321), 10);
       expect_reject("both sets and the overflow entry full", RSN_DIRECTORY_FULL);
+      // Every resident shares both sets with the add, so each one's other set is full too.
+      expect_true(model.dir_probes == 2 && model.dir_moves == 0, "no relocation target free");
       add(2, 3, 0, Buy, ORD_IOC, key_a[9], price_of(0, 100), 10);
       expect_reject("IOC into a full directory place", RSN_DIRECTORY_FULL);
       add(2, 3, 0, Sell, ORD_LIMIT, key_a[8], price_of(0, 321), 10);
@@ -1420,6 +1423,122 @@ package amp_book_pkg;
                cam_peak);
       expect_true(!model.reason_count.exists(RSN_DIRECTORY_FULL), "no DIRECTORY_FULL in the model");
       check_state("capacity");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // RELOCATION BY CROSSING ADDS
+    // ---------------------------------------------------------------------------
+    // Set a of bank 0 holds orders whose bank 1 set is x, set b of bank 1 orders
+    // whose bank 0 set is y, and x and y start full. Crossing adds of pair (a, b)
+    // then find both sets full, hold with their fill loop primed and move an
+    // order into x or y once a way there is free.
+    task test_relocate();
+      int a = 101;
+      int b = 202;
+      int c = 303;
+      int x = 404;
+      int y = 505;
+      int w = 606;
+      longint unsigned cx[8];
+      longint unsigned ax[4];
+      longint unsigned yw[8];
+      longint unsigned yb[4];
+      longint unsigned ab[4];
+      longint unsigned moves;
+      start_instrument(0, plain_cfg());
+      open_session(2, 3);
+      open_session(4, 1);
+      foreach (cx[k]) cx[k] = coid_for_sets(2, 3, c, x, k + 1);
+      foreach (ax[k]) ax[k] = coid_for_sets(2, 3, a, x, k + 1);
+      foreach (yw[k]) yw[k] = coid_for_sets(2, 3, y, w, k + 1);
+      foreach (yb[k]) yb[k] = coid_for_sets(2, 3, y, b, k + 1);
+      foreach (ab[k]) ab[k] = coid_for_sets(4, 1, a, b, k + 1);
+      foreach (cx[k]) add(2, 3, 0, Sell, ORD_LIMIT, cx[k], price_of(0, 400 + k), 10);
+      foreach (ax[k]) add(2, 3, 0, Sell, ORD_LIMIT, ax[k], price_of(0, 410 + k), 10);
+      foreach (yw[k]) add(2, 3, 0, Sell, ORD_LIMIT, yw[k], price_of(0, 420 + k), 10);
+      foreach (yb[k]) add(2, 3, 0, Sell, ORD_LIMIT, yb[k], price_of(0, 430 + k), 10);
+      expect_true(model.ways_used(0, a) == 4 && model.ways_used(1, b) == 4 &&
+                  model.ways_used(1, x) == 4 && model.ways_used(0, y) == 4, "sets a, b, x and y full");
+
+      // a limit buy that fills one order and rests, after a way of x opened
+      cancel(2, 3, 0, Sell, cx[1]);
+      cancel(2, 3, 0, Sell, 'hDEAD);
+      expect_reject("lookup between the cancel and the add", RSN_UNKNOWN_ID);
+      moves = model.dir_moves;
+      add(4, 1, 0, Buy, ORD_LIMIT, ab[0], price_of(0, 400), 15);
+      expect_true(model.dir_moves == moves + 1, "limit add moved an order into x");
+      expect_true(model.dir_find(4, 1, ab[0]) != null, "limit add rests in the freed way");
+      check_state("limit add after a move");
+
+      // FOK, IOC and market adds that move an order and do not rest, each
+      // followed by a resting buy of pair (a, b) that takes the way they left
+      for (int k = 1; k < 4; k++) begin
+        cancel(2, 3, 0, Sell, yw[2*k-2]);
+        cancel(2, 3, 0, Sell, 'hDEAD);
+        moves = model.dir_moves;
+        case (k)
+          1: add(4, 1, 0, Buy, ORD_FOK, ab[k], price_of(0, 402), 20);
+          2: add(4, 1, 0, Buy, ORD_IOC, ab[k], price_of(0, 405), 30);
+          default: add(4, 1, 0, Buy, ORD_MARKET, ab[k], 0, 5);
+        endcase
+        expect_true(model.dir_moves == moves + 1, $sformatf("crossing add %0d moved an order", k));
+        expect_true(model.ways_used(0, a) + model.ways_used(1, b) == 7,
+                    "the way a crossing add left stays free");
+        add(4, 1, 0, Buy, ORD_LIMIT, coid_for_sets(4, 1, a, b, 10 + k), price_of(0, 100), 10);
+        expect_kinds("buy into the way a crossing add left", "A/L");
+        check_state($sformatf("crossing add %0d after a move", k));
+      end
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // DIRECTORY TURNOVER
+    // ---------------------------------------------------------------------------
+    // The book stays a few orders short of full while orders with random IDs
+    // leave and arrive, until at least 50 adds have found both of their sets
+    // full. One add in ten is an IOC that crosses, so some holds come with the
+    // fill loop primed. No add may be refused with DIRECTORY_FULL.
+    task test_turnover();
+      order_ref_t orders[$];
+      int unsigned turnover = 0;
+      int unsigned crossing = 0;
+
+      for (int i = 0; i < NumInstruments; i++) start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
+      for (int l = 0; l < NumLanes; l++) for (int s = 0; s < 4; s++) open_session(l, s * 300 + l);
+      drain();
+
+      while (model.dir_probes < 50 && turnover < 400_000) begin
+        order_ref_t r;
+        r.lane = $urandom_range(NumLanes - 1);
+        r.session = $urandom_range(3) * 300 + r.lane;
+        r.instrument = $urandom_range(NumInstruments - 1);
+        r.side = $urandom_range(1);
+        do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
+        if (model.orders.num() >= NumOrders - 16) begin
+          int pick = $urandom_range(orders.size() - 1);
+          order_ref_t gone = orders[pick];
+          orders.delete(pick);
+          if (model.dir_find(gone.lane, gone.session, gone.coid) != null)
+            cancel(gone.lane, gone.session, gone.instrument, gone.side, gone.coid);
+          turnover++;
+        end else if (turnover > 0 && $urandom_range(9) == 0) begin
+          add(r.lane, r.session, r.instrument, r.side, ORD_IOC, r.coid, (r.side == Buy) ? 300 : 200,
+              $urandom_range(20, 1));
+          crossing++;
+        end else begin
+          add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid,
+              (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), $urandom_range(100, 1));
+          expect_kinds("add near a full book", "A/L");
+          orders.push_back(r);
+        end
+        if (ev_queue.size() >= 256) while (ev_queue.size() >= 64) @(posedge vif.clk);
+      end
+      drain();
+      $display("turnover: %0d orders replaced, %0d crossing IOCs, %0d adds found both sets full, %0d moved an entry",
+               turnover, crossing, model.dir_probes, model.dir_moves);
+      expect_true(model.dir_probes >= 50, "at least 50 adds found both sets full");
+      expect_true(!model.reason_count.exists(RSN_DIRECTORY_FULL), "no DIRECTORY_FULL while handles remain");
+      expect_true(count_relocations == model.dir_moves, "relocation pulses match the model's moves");
+      check_state("turnover");
     endtask
 
     // ---------------------------------------------------------------------------
@@ -2029,6 +2148,7 @@ package amp_book_pkg;
       if (vif.count.event_done) count_events++;
       if (vif.count.fill) count_fills++;
       if (vif.count.reject) count_rejects++;
+      if (vif.dir_relocated) count_relocations++;
     endtask
 
     task driver_step();
@@ -2092,6 +2212,8 @@ package amp_book_pkg;
         "wrap": test_wrap();
         "dirfull": test_dirfull();
         "capacity": test_capacity();
+        "turnover": test_turnover();
+        "relocate": test_relocate();
         "deletes": test_deletes();
         "sessions": test_sessions();
         "hazards": test_hazards();

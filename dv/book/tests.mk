@@ -112,3 +112,13 @@ TESTS += book_hazards
 book_hazards_TOP  := amp_book_tb
 book_hazards_F    := dv/book/book_tb.f
 book_hazards_ARGS := +seed=14 +test=hazards
+
+TESTS += book_turnover
+book_turnover_TOP  := amp_book_tb
+book_turnover_F    := dv/book/book_tb.f
+book_turnover_ARGS := +seed=15 +test=turnover +max_cycles=40000000
+
+TESTS += book_relocate
+book_relocate_TOP  := amp_book_tb
+book_relocate_F    := dv/book/book_tb.f
+book_relocate_ARGS := +seed=16 +test=relocate
