@@ -1361,6 +1361,17 @@ package amp_book_pkg;
     // ---------------------------------------------------------------------------
     // DIRECTORY CAPACITY (DR-2) AND STORE FULL
     // ---------------------------------------------------------------------------
+    // an order of a random lane, session, instrument and side with a new random ID
+    function order_ref_t fresh_ref();
+      order_ref_t r;
+      r.lane = $urandom_range(NumLanes - 1);
+      r.session = $urandom_range(3) * 300 + r.lane;
+      r.instrument = $urandom_range(NumInstruments - 1);
+      r.side = $urandom_range(1);
+      do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
+      return r;
+    endfunction
+
     task test_capacity();
       order_ref_t orders[$];
       int cam_peak = 0;
@@ -1370,13 +1381,8 @@ package amp_book_pkg;
       drain();
 
       for (int n = 0; n < NumOrders; n++) begin
-        order_ref_t r;
+        order_ref_t r = fresh_ref();
         int used = 0;
-        r.lane = $urandom_range(NumLanes - 1);
-        r.session = $urandom_range(3) * 300 + r.lane;
-        r.instrument = $urandom_range(NumInstruments - 1);
-        r.side = $urandom_range(1);
-        do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
         add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid,
             (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), $urandom_range(100, 1));
         expect_kinds($sformatf("random add %0d", n), "A/L");
@@ -1407,12 +1413,7 @@ package amp_book_pkg;
         expect_kinds("cancel in a full store", "X/L");
       end
       for (int n = 0; n < 300; n++) begin
-        order_ref_t r;
-        r.lane = $urandom_range(NumLanes - 1);
-        r.session = $urandom_range(3) * 300 + r.lane;
-        r.instrument = $urandom_range(NumInstruments - 1);
-        r.side = $urandom_range(1);
-        do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
+        order_ref_t r = fresh_ref();
         add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid,
             (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), 10);
         expect_kinds("add into freed handles", "A/L");
@@ -1507,12 +1508,7 @@ package amp_book_pkg;
       drain();
 
       while (model.dir_probes < 50 && turnover < 400_000) begin
-        order_ref_t r;
-        r.lane = $urandom_range(NumLanes - 1);
-        r.session = $urandom_range(3) * 300 + r.lane;
-        r.instrument = $urandom_range(NumInstruments - 1);
-        r.side = $urandom_range(1);
-        do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
+        order_ref_t r = fresh_ref();
         if (model.orders.num() >= NumOrders - 16) begin
           int pick = $urandom_range(orders.size() - 1);
           order_ref_t gone = orders[pick];
