@@ -41,7 +41,8 @@ amp_sequencer          1      lane buffers, watermarks, liveness, hold         8
                               time events
 amp_instrument_ctrl    1      live and shadow tables, commit, validation,      64-entry tables, reciprocals
                               level index, directory hashes
-amp_order_directory    1      (lane, session, client order ID) to handle       2 banks × 8K sets × 4 ways, 8-entry CAM
+amp_order_directory    1      (lane, session, client order ID) to handle,      2 banks × 8K sets × 4 ways, 8-entry CAM,
+                              moves out of full sets                           32K-entry location table
 amp_order_store        1      order records, level links, session lists,       handle-indexed RAMs
                               free list, engine session table
 amp_price_ladder       1      level records, occupancy bitmaps, best prices    level RAMs, summary flops
@@ -124,7 +125,22 @@ best level empties.
 The directory is two-left hashed over two banks of four-way sets, with one
 RAM per way so that a delete writes only its own way. The overflow CAM has
 one entry per lane, so keys built to collide fill only their own lane's
-share.
+share. Every request uses the way RAMs one cycle after it arrives, so a
+delete can first read the entry's place from a location table indexed by
+handle, and a lookup in the next cycle still sees the delete.
+
+An add that finds both sets full raises a hold for 7 cycles. Issue and stages
+0 to 5 stop, the adding order waiting in stage 3, while stages 6 to 9 drain,
+since they push reports and queue entries in every cycle they hold an event.
+The directory hashes the eight residents into their other bank, reads four
+of those sets per bank in four cycles, and in the last cycle writes the first
+resident that fits into its new way, clears its old way, updates the location
+table and answers the lookup. Lookups come at most once per 4-cycle slot,
+so no younger lookup is in flight during a hold. The one request that may
+arrive between the lookup and the hold, the insert or delete of the event
+ahead, touches only sets that are never targets. A crossing add is primed in
+the fill loop by then, so the fill loop stops its phase and its go count
+during the hold.
 
 Minimum resting time
 ====================

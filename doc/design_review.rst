@@ -183,10 +183,13 @@ Second review
      - A nearly full book that turns over fills both candidate sets about once in a
        thousand adds, and the eight overflow entries cannot hold the excess.
      - serious
-     - Not fixed in this release; listed in the known issues. The specified
-       behaviour (DIRECTORY_FULL when both sets and the lane's entry are taken) is
-       tested by ``book_dirfull``.
-     - turnover test not yet written
+     - An add that finds both sets full moves one of their entries into its set in
+       the other bank when that set has a free way, and takes the freed way. Deletes
+       find entries through a table by handle, so moved entries need no other
+       update. The overflow entry and DIRECTORY_FULL remain for keys whose entries
+       cannot move.
+     - ``book_turnover``, ``book_relocate``, ``book_dirfull``, ``dir_relocate``,
+       ``dir_churn``
    * - SR-6
      - A mass cancel of all instruments carried only one instrument's MRT settings.
      - serious

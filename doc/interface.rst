@@ -390,9 +390,25 @@ bank polynomial
 
 Each set has four ways. An order goes into the set with fewer valid ways (bank
 0 on a tie) and there into the lowest free way. The place is chosen when the
-event looks up its key, before its own fills remove any entries. When both sets are full it takes
-its lane's overflow entry, one per lane, if that is free. Otherwise it is
-rejected with DIRECTORY_FULL. Entries never move.
+event looks up its key, before its own fills remove any entries. Every new,
+cancel and replace that passes the checks of instrument control looks up its
+key, even when the book then rejects it.
+
+When an add of a key that is not in the directory finds both sets full, one of
+the eight entries in those sets is moved to its own set in the other bank. The
+entries are tried in the order bank 0 ways 0 to 3, then bank 1 ways 0 to 3. The
+first whose other set has a free way moves into the lowest free way there, and
+the way it leaves becomes the add's place. Neither set that the lookup just
+before this one looked up is ever a target, because that event's insert or
+delete may still be on its way. The move stands even when the add is rejected later
+or does not rest, and the way it left then stays free.
+
+Only when no entry can move does the add take its lane's overflow entry, one
+per lane, if that is free. Otherwise it is rejected with DIRECTORY_FULL.
+
+An add that finds both sets full holds the book stages for 7 cycles while the
+other sets are read, whether or not an entry moves. Other events are not
+slowed.
 
 Matching
 --------

@@ -39,19 +39,23 @@ Areas
      - every validation reason and boundary, the level index over random bands,
        commit and bucket-shift statuses, admin events waiting for the book
    * - directory
-     - ``dir_*`` (6)
+     - ``dir_*`` (8)
      - random traffic against a map, keys built to collide in both banks, the
-       per-lane overflow entry, 32,768 random keys, deletes by location
+       per-lane overflow entry, 32,768 random keys, deletes by handle after
+       moves, each move rule with keys built for chosen sets, and random traffic
+       over six sets per bank with inserts landing behind the next lookup
    * - store and ladder
      - ``store_*``, ``ladder_*`` (11)
      - free list and session lists against queue models, occupancy and best
        prices against a model, level search, read-as-zero after reset
    * - match core and book
-     - ``core_*`` (15), ``book_*`` (23)
+     - ``core_*`` (15), ``book_*`` (25)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, random
-       traffic with backpressure, throughput and fill rate
+       traffic with backpressure, throughput and fill rate, a book near 32,768
+       orders turning over until 50 adds found both sets full, and directory
+       moves by crossing adds
    * - publisher and registers
      - ``pub_*``, ``csr_*`` (8)
      - byte layouts of both streams, the reject merge between events, numbering,
@@ -87,8 +91,6 @@ These cases wait for features that are not built yet, or for a fix.
   time of a narrow and a full-width cross (DR-5, DR-17).
 * A session with 32,767 orders on one instrument and one on another sending a
   mass cancel for the second, against the stated walk bound (DR-12).
-* A book held near 32,768 orders that keeps turning over, counting
-  DIRECTORY_FULL rejects (second review, case 5).
 * Proofs at one instrument, eight levels and sixteen orders that every handle is
   on exactly one list, that a level's aggregate equals the sum of its orders and
   that the book never stays crossed.
