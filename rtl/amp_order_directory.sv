@@ -393,8 +393,14 @@ module amp_order_directory
     end
   end
 
+  // Every add takes a copy of the residents, so the wide enables do not wait
+  // for the key compare.
+  logic add_s2;
+
+  assign add_s2 = lookup_s2 && for_add_s2;
+
   always_ff @(posedge clk) begin
-    if (relocate_s2) begin
+    if (add_s2) begin
       resident_q           <= way_read_s2;
       probe_set_q[0]       <= set0_s2;
       probe_set_q[1]       <= set1_s2;
@@ -413,7 +419,7 @@ module amp_order_directory
           .Poly((bank == 0) ? DirHashPoly1 : DirHashPoly0)
       ) u_hash (
           .clk(clk),
-          .key_valid_s0(relocate_s2),
+          .key_valid_s0(add_s2),
           .key_s0(way_read_s2[bank][way].key),
           .partial_valid_s1(hold && probe_step_q == '0),
           .set_s2(alternate_set[bank][way])

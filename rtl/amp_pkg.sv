@@ -387,7 +387,7 @@ package amp_pkg;
   } dir_resp_t;
 
   localparam int unsigned DirLookupLatency = 3;  // request cycle to response cycle
-  localparam int unsigned DirHoldCycles = 7;  // hold of a lookup that tries a move
+  localparam int unsigned DirHoldCycles = DirWays + 3;  // hash, one read per way, capture, move
 
   // ---------------------------------------------------------------------------
   // ORDER STORE
