@@ -172,3 +172,12 @@ TESTS += book_random_walks_fast42
 book_random_walks_fast42_TOP  := amp_book_tb
 book_random_walks_fast42_F    := dv/book/book_tb.f
 book_random_walks_fast42_ARGS := +seed=42 +test=random_walks_fast
+TESTS += book_turnover
+book_turnover_TOP  := amp_book_tb
+book_turnover_F    := dv/book/book_tb.f
+book_turnover_ARGS := +seed=15 +test=turnover +max_cycles=40000000
+
+TESTS += book_relocate
+book_relocate_TOP  := amp_book_tb
+book_relocate_F    := dv/book/book_tb.f
+book_relocate_ARGS := +seed=16 +test=relocate
