@@ -524,8 +524,10 @@ module amp_core_fill
   // The loop ended inside a level. The current order is its head now, so its
   // previous link is cleared even when it was the head already.
   logic finish_write;
+  logic removal;
 
   assign finish_write = finish_go && survivor_q && !dry_q;
+  assign removal = step_q && phase == 2'd2 && rest_full_q && !dry_q;
 
   always_comb begin
     level_rd_en   = prime || fetch_issue;
@@ -549,9 +551,14 @@ module amp_core_fill
     ptr_wdata     = '{head: current_q, tail: tail_q, count: count_left_q};
     agg_wdata     = agg_left_q;
 
-    qty_wr_en     = finish_write && !rest_full_q;
+    // A filled order's word is written full and unmarked, so a deferred
+    // cancel that comes due for it later finds it gone.
+    qty_wr_en     = (finish_write && !rest_full_q) || removal;
     qty_wr_addr   = current_q;
     qty_wdata     = current_qty_q;
+    if (removal) begin
+      qty_wdata = '{qty: current_qty_q.qty, filled: current_qty_q.qty, cancel_pending: 1'b0};
+    end
 
     lprev_wr_en   = finish_write;
     lprev_wr_addr = current_q;
@@ -561,10 +568,6 @@ module amp_core_fill
   // ---------------------------------------------------------------------------
   // REMOVAL OF FILLED RESTING ORDERS
   // ---------------------------------------------------------------------------
-  logic removal;
-
-  assign removal = step_q && phase == 2'd2 && rest_full_q && !dry_q;
-
   always_comb begin
     dir_req_valid = removal;
     dir_req = '0;

@@ -7,9 +7,18 @@ module amp_core_issue
     input logic rst_n,
 
     // validated events
-    input  logic    vev_valid,
-    output logic    vev_ready,
-    input  vevent_t vev,
+    input  logic          vev_valid,
+    output logic          vev_ready,
+    input  vevent_t       vev,
+    input  bucket_shift_t bucket_shift,
+
+    // cancels by handle and walk ends, ahead of the held event
+    input  logic     inject_valid,
+    input  book_ev_t inject_event,
+    output logic     inject_take,
+    input  logic     hold,          // a drain or walk runs, the held event waits
+    output logic     held_valid,
+    output bucket_t  held_bucket,
 
     // best prices, still while the instrument has no event in flight
     input best_t                      best_bid [NumInstruments],
@@ -24,6 +33,8 @@ module amp_core_issue
     input dir_set_t stage_set1[LookupStages],
     input lane_t stage_lane[LookupStages],
     input logic [LookupStages-1:0] stage_cam,  // event may free or take its lane's CAM place
+    input logic [LookupStages-1:0] stage_hc,  // cancel by handle before its directory delete
+    input logic [BookStages-1:0] stage_replace,
     input logic [NumInstruments-1:0] occ_pending,  // occupancy updates not yet in the best prices
     input logic [$clog2(BookStages+1)-1:0] stage_count,
     input logic freeze,
@@ -52,7 +63,9 @@ module amp_core_issue
   core_op_e held_op_q;
   logic     held_rejected_q;
   level_t   held_limit_q;
+  bucket_t  held_bucket_q;
   logic     fire;
+  logic     fire_held;
   logic     fire_barrier;
   logic     accept;
 
@@ -64,7 +77,7 @@ module amp_core_issue
       held_valid_q <= 1'b0;
     end else if (accept) begin
       held_valid_q <= 1'b1;
-    end else if (fire) begin
+    end else if (fire_held) begin
       held_valid_q <= 1'b0;
     end
   end
@@ -74,6 +87,7 @@ module amp_core_issue
       held_vev_q      <= vev;
       held_op_q       <= core_op(vev.ev);
       held_rejected_q <= (vev.ev.kind == EV_MESSAGE) && (vev.reject != RSN_NONE);
+      held_bucket_q   <= vev.ev.ts >> bucket_shift;
       if (vev.ev.msg.kind == MSG_NEW && vev.ev.msg.order_type == ORD_MARKET) begin
         held_limit_q <= vev.ev.msg.side[0] ? '0 : vev.cfg.top_level;
       end else begin
@@ -129,12 +143,17 @@ module amp_core_issue
     end
   end
 
+  // A cancel by handle learns its directory place only in stage 4, so every
+  // directory user waits until it has passed the lookup stages.
   always_comb begin
     set_conflict = 1'b0;
     cam_conflict = 1'b0;
     for (int k = 0; k < LookupStages; k++) begin
       if (stage_directory[k] && (stage_set0[k] == held_vev_q.set0 ||
                                  stage_set1[k] == held_vev_q.set1)) begin
+        set_conflict = 1'b1;
+      end
+      if (stage_hc[k]) begin
         set_conflict = 1'b1;
       end
       if (stage_cam[k] && stage_lane[k] == held_vev_q.ev.lane) begin
@@ -170,20 +189,43 @@ module amp_core_issue
   assign simple_ok = (phase_q == 2'd3) && room_ok &&
                      (!held_book || (!instrument_busy && !set_conflict && !cam_conflict));
 
+  // Consecutive cancels by handle need no interlock: the next one reads its
+  // links in stage 3 and its level in stage 4, after the older one wrote them
+  // in stages 6 and 7. Only a replace, which links its order behind a new
+  // tail in stages 8 and 9, holds one back on its instrument.
+  logic hc_busy;
+
   always_comb begin
-    fire         = 1'b0;
+    hc_busy = 1'b0;
+    for (int k = 0; k < BookStages; k++) begin
+      if (stage_replace[k] && stage_instrument[k] == inject_event.vev.instrument) begin
+        hc_busy = 1'b1;
+      end
+    end
+    if (inject_event.op != OP_HCANCEL) begin
+      hc_busy = 1'b0;
+    end
+  end
+
+  assign inject_take = inject_valid && !barrier_q && !freeze && phase_q == 2'd3 && room_ok &&
+                       !hc_busy;
+
+  always_comb begin
+    fire_held    = 1'b0;
     fire_barrier = 1'b0;
-    if (held_valid_q && !barrier_q && !freeze) begin
+    if (held_valid_q && !barrier_q && !freeze && !hold && !inject_valid) begin
       if (held_book && instrument_busy) begin
-        fire = 1'b0;
+        fire_held = 1'b0;
       end else if (held_barrier) begin
-        fire         = (held_cross ? cross_quiet : issue_quiet) && room_ok;
-        fire_barrier = fire;
+        fire_held    = (held_cross ? cross_quiet : issue_quiet) && room_ok;
+        fire_barrier = fire_held;
       end else begin
-        fire = simple_ok;
+        fire_held = simple_ok;
       end
     end
   end
+
+  assign fire = fire_held || inject_take;
 
   // Simple events enter stage 0 on phase 0 only, so every event uses each
   // RAM port on its own phase and no two events meet on one port.
@@ -217,7 +259,8 @@ module amp_core_issue
     if (!rst_n) begin
       book_idle <= 1'b0;
     end else begin
-      book_idle <= book_quiet && !held_valid_q && !barrier_q && !accept && !fire;
+      book_idle <= book_quiet && !held_valid_q && !barrier_q && !accept && !fire && !hold &&
+                   !inject_valid;
     end
   end
 
@@ -232,7 +275,13 @@ module amp_core_issue
     issue_event.limit_level = held_limit_q;
     issue_event.vev         = held_vev_q;
     issue_event.reason      = RSN_NONE;
+    if (inject_take) begin
+      issue_event = inject_event;
+    end
   end
+
+  assign held_valid  = held_valid_q;
+  assign held_bucket = held_bucket_q;
 
   assign issue_valid    = fire;
   assign barrier_active = barrier_q;

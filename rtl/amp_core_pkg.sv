@@ -85,8 +85,19 @@ package amp_core_pkg;
     ACT_MOVE           = 4'd9,   // other level, does not cross
     ACT_FILL_REPLACE   = 4'd10,  // other level that crosses, goes to the fill loop
     ACT_ADMIN          = 4'd11,
-    ACT_SUMMARY        = 4'd12
+    ACT_SUMMARY        = 4'd12,
+    ACT_DEFER          = 4'd13,  // cancel goes into the wheel, the order stays
+    ACT_LATE           = 4'd14   // due deferred cancel found its order gone
   } core_action_e;
+
+  // outcome of one order of a walk, for the summary counts
+  typedef enum logic [2:0] {
+    WALK_COUNT_NONE,
+    WALK_COUNT_CANCELLED,
+    WALK_COUNT_DEFERRED,
+    WALK_COUNT_KEPT,
+    WALK_COUNT_SKIPPED
+  } walk_count_e;
 
   // event as it travels through the book stages
   typedef struct packed {
@@ -122,6 +133,15 @@ package amp_core_pkg;
     reason_e           reason;
     qty_t              leaves;           // open quantity of the event's order after fills
     qty_t              filled;
+    hcancel_kind_e     hc_kind;          // cancel by handle, handle in dir.handle
+    seq_t              hc_entry_seq;
+    logic              hc_filter;        // pass over orders of other sessions
+    reason_e           hc_reason;
+    walk_count_e       hc_count;
+    walk_kind_e        walk_kind;        // walk end
+    walk_counts_t      walk_counts;
+    logic              due_carry;        // entry time plus dwell minus one, low half first
+    ts_t               due_sum;
   } book_ev_t;
 
   // items a book stage event emits from stage 7
@@ -136,7 +156,9 @@ package amp_core_pkg;
     ITEM_NEW_LEVEL,
     ITEM_ADMIN,
     ITEM_STATE,
-    ITEM_SUMMARY
+    ITEM_SUMMARY,
+    ITEM_DEFERRED,
+    ITEM_DEFER_LATE
   } item_e;
 
   // results of stage 6 that stages 7 to 9 need
@@ -249,6 +271,33 @@ package amp_core_pkg;
     return report;
   endfunction
 
+  // report on the order an event removes or defers, with its type, price and quantities
+  function automatic report_t removal_report(input book_ev_t e, input report_type_e rtype,
+                                             input reason_e reason);
+    report_t report;
+    logic    unused_fields;
+    unused_fields     = ^e;
+    report            = message_report(e.vev, rtype, reason);
+    report.order_type = e.rec.order_type;
+    report.price      = e.old_price;
+    report.qty        = e.old_leaves;
+    report.filled     = e.qty.filled;
+    return report;
+  endfunction
+
+  // as above for an order named by handle, whose own key and side stand in the report
+  function automatic report_t order_report(input book_ev_t e, input report_type_e rtype,
+                                           input reason_e reason);
+    report_t report;
+    report            = removal_report(e, rtype, reason);
+    report.side       = {1'b0, e.rec.side};
+    report.instrument = instrument_field(e.rec.instrument);
+    report.lane       = e.rec.lane;
+    report.session    = e.rec.session;
+    report.coid       = e.rec.coid;
+    return report;
+  endfunction
+
   function automatic report_t admin_report(input vevent_t vev);
     report_t report;
     logic    unused_fields;
@@ -341,12 +390,7 @@ package amp_core_pkg;
         result        = report_item(report, last);
       end
       ITEM_ACK_CANCEL: begin
-        report            = message_report(e.vev, RPT_ACK_CANCEL, RSN_NONE);
-        report.order_type = e.rec.order_type;
-        report.price      = e.old_price;
-        report.qty        = e.old_leaves;
-        report.filled     = e.qty.filled;
-        result            = report_item(report, last);
+        result = report_item(removal_report(e, RPT_ACK_CANCEL, RSN_NONE), last);
       end
       ITEM_ACK_REPLACE: begin
         report            = message_report(e.vev, RPT_ACK_REPLACE, RSN_NONE);
@@ -356,15 +400,13 @@ package amp_core_pkg;
         result            = report_item(report, last);
       end
       ITEM_CANCELLED: begin
-        report = message_report(e.vev, RPT_CANCELLED, u.cancel_reason);
-        if (e.op == OP_REPLACE) begin
-          report.order_type = e.rec.order_type;
-          report.price      = e.old_price;
-          report.qty        = e.old_leaves;
-          report.filled     = e.qty.filled;
-        end else begin
-          report.qty    = e.leaves;
-          report.filled = e.filled;
+        report        = message_report(e.vev, RPT_CANCELLED, u.cancel_reason);
+        report.qty    = e.leaves;
+        report.filled = e.filled;
+        if (e.op == OP_HCANCEL) begin
+          report = order_report(e, RPT_CANCELLED, u.cancel_reason);
+        end else if (e.op == OP_REPLACE) begin
+          report = removal_report(e, RPT_CANCELLED, u.cancel_reason);
         end
         result = report_item(report, last);
       end
@@ -395,8 +437,28 @@ package amp_core_pkg;
       ITEM_STATE: begin
         result = md_item(state_md(e.vev), last);
       end
+      ITEM_DEFERRED: begin
+        if (e.op == OP_HCANCEL) begin
+          report = order_report(e, RPT_DEFERRED, RSN_MASS_CANCEL);
+        end else begin
+          report = removal_report(e, RPT_DEFERRED, RSN_NONE);
+        end
+        result = report_item(report, last);
+      end
+      ITEM_DEFER_LATE: begin
+        report            = '0;
+        report.rtype      = RPT_DEFER_LATE;
+        report.side       = e.vev.ev.msg.side;
+        report.instrument = instrument_field(e.vev.instrument);
+        report.lane       = e.vev.ev.lane;
+        report.session    = e.vev.ev.msg.session;
+        report.event_seq  = e.vev.ev.seq;
+        report.ts         = e.vev.ev.ts;
+        report.coid       = e.vev.ev.msg.coid;
+        result            = report_item(report, last);
+      end
       ITEM_SUMMARY: begin
-        if (e.op == OP_LANE_DOWN) begin
+        if (e.vev.ev.kind == EV_LANE_DOWN) begin
           report           = '0;
           report.rtype     = RPT_MASS_SUMMARY;
           report.reason    = RSN_DISCONNECT;
@@ -408,7 +470,11 @@ package amp_core_pkg;
           report.price = '0;
           report.qty   = '0;
         end
-        result = report_item(report, last);
+        report.aux    = 32'(e.walk_counts.cancelled);
+        report.qty    = 32'(e.walk_counts.deferred);
+        report.leaves = 32'(e.walk_counts.kept);
+        report.filled = 32'(e.walk_counts.skipped);
+        result        = report_item(report, last);
       end
       default: begin
         result = '0;

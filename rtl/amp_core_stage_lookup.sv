@@ -57,19 +57,25 @@ module amp_core_stage_lookup
     output logic          [        EpochWidth-1:0] mrt_new_epoch,
     input  level_mrt_t                             mrt_new_aligned,
 
+    // deferred cancels
+    input logic wheel_full,
+
     // fill loop priming in stage 0
     output logic     prime_valid,
     output book_ev_t prime_event,
 
     // scoreboard view
-    output logic     [LookupStages-1:0] stage_valid,
-    output logic     [LookupStages-1:0] stage_book,
-    output instr_t                      stage_instrument[LookupStages],
-    output logic     [LookupStages-1:0] stage_directory,
-    output dir_set_t                    stage_set0      [LookupStages],
-    output dir_set_t                    stage_set1      [LookupStages],
-    output lane_t                       stage_lane      [LookupStages],
-    output logic     [LookupStages-1:0] stage_cam,
+    output logic [LookupStages-1:0] stage_valid,
+    output logic [LookupStages-1:0] stage_book,
+    output instr_t stage_instrument[LookupStages],
+    output logic [LookupStages-1:0] stage_directory,
+    output dir_set_t stage_set0[LookupStages],
+    output dir_set_t stage_set1[LookupStages],
+    output lane_t stage_lane[LookupStages],
+    output logic [LookupStages-1:0] stage_cam,
+    output logic [LookupStages-1:0] stage_hc,  // cancel by handle, sets not known yet
+    output logic [LookupStages-1:0] stage_replace,
+    output logic [LookupStages-1:0] stage_defer,  // may still push into the wheel
 
     output logic     decided_valid,
     output book_ev_t decided_event
@@ -107,6 +113,7 @@ module amp_core_stage_lookup
   // per-stage kinds
   logic [LookupStages-1:0] is_message;
   logic [LookupStages-1:0] uses_directory;
+  logic [LookupStages-1:0] by_handle;
   logic                    new_level_1;  // new or replace, reads the level of its price
   logic                    new_level_3;
   logic                    order_read_3;  // cancel or replace, reads its order
@@ -117,6 +124,7 @@ module amp_core_stage_lookup
       uses_directory[k] = valid_q[k] && is_message[k] && event_q[k].vev.reject == RSN_NONE &&
                           (event_q[k].op == OP_NEW || event_q[k].op == OP_CANCEL ||
                            event_q[k].op == OP_REPLACE);
+      by_handle[k] = valid_q[k] && event_q[k].op == OP_HCANCEL;
     end
   end
 
@@ -183,8 +191,8 @@ module amp_core_stage_lookup
   // ---------------------------------------------------------------------------
   // STAGE 3: DIRECTORY RESPONSE AND ORDER READS
   // ---------------------------------------------------------------------------
-  assign order_rd_en        = order_read_3 && dir_resp_valid && dir_resp.hit;
-  assign order_rd_addr      = dir_resp.handle;
+  assign order_rd_en        = (order_read_3 && dir_resp_valid && dir_resp.hit) || by_handle[3];
+  assign order_rd_addr      = by_handle[3] ? event_q[3].dir.handle : dir_resp.handle;
 
   assign mrt_new_stored     = mrt_rdata;
   assign mrt_new_occupied   = ptr_rd_occupied;
@@ -212,7 +220,8 @@ module amp_core_stage_lookup
   // two cycles apart on the phase grid, so the ladder port sees one each.
   logic order_found_4;
 
-  assign order_found_4 = uses_directory[4] && event_q[4].op != OP_NEW && event_q[4].dir.hit;
+  assign order_found_4 = (uses_directory[4] && event_q[4].op != OP_NEW && event_q[4].dir.hit) ||
+                         by_handle[4];
 
   always_comb begin
     level_rd_en   = 1'b0;
@@ -251,6 +260,9 @@ module amp_core_stage_lookup
       event_d[4].qty_filled = event_q[4].vev.ev.msg.qty <= qty_rdata.filled;
       event_d[4].qty_lower = event_q[4].vev.ev.msg.qty < qty_rdata.qty;
     end
+    if (by_handle[4]) begin
+      event_d[4].dir.hit_loc = rec_rdata.dir_loc;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -259,18 +271,31 @@ module amp_core_stage_lookup
   book_ev_t     decide_in;
   core_action_e action;
   reason_e      reason;
+  walk_count_e  walk_count;
   logic         mrt_blocks;
+  logic         defer_mode;
   qty_t         old_leaves;
   qty_t         new_leaves;
+  logic         same_entry;  // the order a firing was deferred for still rests
+  logic         other_session;
 
-  assign decide_in  = event_q[5];
+  assign decide_in = event_q[5];
   assign mrt_blocks = !decide_in.eligible;
+  assign defer_mode = decide_in.vev.cfg.mrt_mode == MRT_DEFER;
   assign old_leaves = decide_in.qty.qty - decide_in.qty.filled;
   assign new_leaves = decide_in.vev.ev.msg.qty - decide_in.qty.filled;
+  assign same_entry = decide_in.rec.entry_seq == decide_in.hc_entry_seq &&
+                      decide_in.qty.cancel_pending && decide_in.qty.filled < decide_in.qty.qty;
+  assign other_session = global_session(
+      decide_in.rec.lane, decide_in.rec.session
+  ) != global_session(
+      decide_in.vev.ev.lane, decide_in.vev.ev.msg.session
+  );
 
   always_comb begin
-    action = ACT_NONE;
-    reason = RSN_NONE;
+    action     = ACT_NONE;
+    reason     = RSN_NONE;
+    walk_count = WALK_COUNT_NONE;
     unique case (decide_in.op)
       OP_NEW: begin
         if (decide_in.closed) begin
@@ -302,6 +327,12 @@ module amp_core_stage_lookup
           reason = RSN_MISMATCH;
         end else if (decide_in.qty.cancel_pending) begin
           reason = RSN_CANCEL_PENDING;
+        end else if (mrt_blocks && decide_in.op == OP_CANCEL && defer_mode) begin
+          if (wheel_full) begin
+            reason = RSN_WHEEL_FULL;
+          end else begin
+            action = ACT_DEFER;
+          end
         end else if (mrt_blocks) begin
           reason = RSN_MRT;
         end else if (decide_in.op == OP_CANCEL) begin
@@ -323,33 +354,73 @@ module amp_core_stage_lookup
           reason = RSN_SESSION_CLOSED;
         end else if (decide_in.vev.reject != RSN_NONE) begin
           reason = decide_in.vev.reject;
-        end else begin
+        end
+      end
+      OP_HCANCEL: begin
+        unique case (decide_in.hc_kind)
+          HC_FIRE: begin
+            action = same_entry ? ACT_CANCEL : ACT_LATE;
+          end
+          HC_MASS: begin
+            if (decide_in.hc_filter && other_session) begin
+              action = ACT_NONE;
+            end else if (decide_in.qty.cancel_pending) begin
+              walk_count = WALK_COUNT_SKIPPED;
+            end else if (!mrt_blocks) begin
+              action     = ACT_CANCEL;
+              walk_count = WALK_COUNT_CANCELLED;
+            end else if (defer_mode && !wheel_full) begin
+              action     = ACT_DEFER;
+              walk_count = WALK_COUNT_DEFERRED;
+            end else begin
+              walk_count = WALK_COUNT_KEPT;
+            end
+          end
+          default: begin
+            action     = ACT_CANCEL;
+            walk_count = WALK_COUNT_CANCELLED;
+          end
+        endcase
+      end
+      OP_ADMIN: begin
+        action = ACT_ADMIN;
+      end
+      OP_WALK_END: begin
+        if (decide_in.walk_kind == WALK_MASS || decide_in.walk_kind == WALK_LANE) begin
           action = ACT_SUMMARY;
         end
       end
-      OP_ADMIN:     action = ACT_ADMIN;
-      OP_LANE_DOWN: action = ACT_SUMMARY;
-      default:      action = ACT_NONE;
+      default: action = ACT_NONE;
     endcase
     if (reason != RSN_NONE) begin
       action = ACT_REJECT;
     end
   end
 
+  // The due bucket of a deferral starts here from the stored entry time,
+  // the low half of entry time plus dwell minus one in this stage.
+  logic [DwellWidth:0] due_low;
+
+  assign due_low = {1'b0, decide_in.rec.entry_ts[DwellWidth-1:0]} +
+                   {1'b0, decide_in.vev.cfg.dwell} - (DwellWidth + 1)'(1);
+
   always_comb begin
-    event_d[5]               = decide_in;
-    event_d[5].action        = action;
-    event_d[5].reason        = reason;
-    event_d[5].old_leaves    = old_leaves;
-    event_d[5].new_leaves    = new_leaves;
-    event_d[5].old_price     = price_t'(decide_in.rec.level) * decide_in.vev.cfg.tick;
+    event_d[5] = decide_in;
+    event_d[5].action = action;
+    event_d[5].reason = reason;
+    event_d[5].hc_count = walk_count;
+    event_d[5].due_carry = due_low[DwellWidth];
+    event_d[5].due_sum = {decide_in.rec.entry_ts[TsWidth-1:DwellWidth], due_low[DwellWidth-1:0]};
+    event_d[5].old_leaves = old_leaves;
+    event_d[5].new_leaves = new_leaves;
+    event_d[5].old_price = price_t'(decide_in.rec.level) * decide_in.vev.cfg.tick;
     event_d[5].leaves_change = {1'b0, decide_in.vev.ev.msg.qty} - {1'b0, decide_in.qty.qty};
     unique case (decide_in.op)
       OP_NEW: begin
         event_d[5].leaves = decide_in.vev.ev.msg.qty;
         event_d[5].filled = '0;
       end
-      OP_CANCEL: begin
+      OP_CANCEL, OP_HCANCEL: begin
         event_d[5].leaves = old_leaves;
         event_d[5].filled = decide_in.qty.filled;
       end
@@ -374,13 +445,18 @@ module amp_core_stage_lookup
   // lane's CAM place, so a new order of that lane waits.
   always_comb begin
     for (int k = 0; k < LookupStages; k++) begin
-      stage_valid[k]      = valid_q[k];
-      stage_book[k]       = uses_directory[k];
+      stage_valid[k] = valid_q[k];
+      stage_book[k] = uses_directory[k] || by_handle[k];
       stage_instrument[k] = event_q[k].vev.instrument;
-      stage_directory[k]  = uses_directory[k];
-      stage_set0[k]       = event_q[k].vev.set0;
-      stage_set1[k]       = event_q[k].vev.set1;
-      stage_lane[k]       = event_q[k].vev.ev.lane;
+      stage_directory[k] = uses_directory[k];
+      stage_set0[k] = event_q[k].vev.set0;
+      stage_set1[k] = event_q[k].vev.set1;
+      stage_lane[k] = event_q[k].vev.ev.lane;
+      stage_hc[k] = by_handle[k];
+      stage_replace[k] = uses_directory[k] && event_q[k].op == OP_REPLACE;
+      stage_defer[k]      = (uses_directory[k] && event_q[k].op == OP_CANCEL &&
+                             event_q[k].vev.cfg.mrt_mode == MRT_DEFER) ||
+                            (by_handle[k] && event_q[k].hc_kind == HC_MASS);
       if (k < 3) begin
         stage_cam[k] = uses_directory[k];
       end else if (k == 3) begin

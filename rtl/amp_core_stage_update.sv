@@ -66,13 +66,30 @@ module amp_core_stage_update
     output logic      item_valid,
     output book_out_t item,
 
+    // deferred cancels into the wheel
+    input  bucket_shift_t bucket_shift,
+    output logic          push_valid,
+    output wheel_entry_t  push_entry,
+    output bucket_t       push_due_bucket,
+
+    // walks, started when their event leaves stage 9
+    output logic        walk_start,
+    output walk_cmd_t   walk_start_cmd,
+    output vevent_t     walk_start_vev,
+    output walk_count_e walk_count,
+
     output logic    count_event_done,
     output logic    count_reject,
     output reason_e count_reason,
+    output logic    count_deferred,
+    output logic    count_fired,
+    output logic    count_fire_late,
 
     output logic   [UpdateStages-1:0] stage_valid,
     output logic   [UpdateStages-1:0] stage_book,
-    output instr_t                    stage_instrument[UpdateStages]
+    output instr_t                    stage_instrument[UpdateStages],
+    output logic   [UpdateStages-1:0] stage_replace,
+    output logic   [UpdateStages-1:0] stage_defer
 );
 
   // ---------------------------------------------------------------------------
@@ -176,6 +193,8 @@ module amp_core_stage_update
   logic requeue;
   logic requeue_links;  // requeue of an order that is not yet the tail
   logic keep;
+  logic defer;
+  logic by_handle;
   logic fill_new_done;
   handle_t handle;
 
@@ -195,6 +214,8 @@ module amp_core_stage_update
     requeue = event_6.action == ACT_REQUEUE;
     requeue_links = requeue && event_6.next.valid;
     keep = event_6.action == ACT_KEEP;
+    defer = event_6.action == ACT_DEFER;
+    by_handle = event_6.op == OP_HCANCEL;
     handle = event_6.op == OP_NEW ? alloc_handle : event_6.dir.handle;
   end
 
@@ -309,9 +330,17 @@ module amp_core_stage_update
         end
       end
       ACT_CANCEL: begin
-        items[0]   = ITEM_ACK_CANCEL;
+        items[0]   = by_handle ? ITEM_CANCELLED : ITEM_ACK_CANCEL;
         items[1]   = ITEM_OLD_LEVEL;
         item_count = 2'd2;
+      end
+      ACT_DEFER: begin
+        items[0]   = ITEM_DEFERRED;
+        item_count = 2'd1;
+      end
+      ACT_LATE: begin
+        items[0]   = ITEM_DEFER_LATE;
+        item_count = 2'd1;
       end
       ACT_REPLACE_FILLED: begin
         items[0]   = ITEM_CANCELLED;
@@ -365,18 +394,21 @@ module amp_core_stage_update
     update_d.new_ptr = new_ptr;
     update_d.new_agg = new_agg;
     update_d.rest_new = rest_new;
-    update_d.cancel_reason = event_6.action == ACT_REPLACE_FILLED ? RSN_REPLACE_FILLED
-                                                                  : cancel_reason;
+    update_d.cancel_reason = by_handle ? event_6.hc_reason
+                           : event_6.action == ACT_REPLACE_FILLED ? RSN_REPLACE_FILLED
+                           : cancel_reason;
     update_d.items = items;
     update_d.item_count = item_count;
   end
 
   // the event record leaves stage 6 with the quantities after fills
   always_comb begin
-    event_6_out           = event_6;
-    event_6_out.leaves    = leaves;
-    event_6_out.filled    = filled;
+    event_6_out = event_6;
+    event_6_out.leaves = leaves;
+    event_6_out.filled = filled;
     event_6_out.old_price = event_6.old_price + event_6.vev.cfg.band_low;
+    event_6_out.due_sum[TsWidth-1:DwellWidth] = event_6.due_sum[TsWidth-1:DwellWidth] +
+                                                (TsWidth - DwellWidth)'(event_6.due_carry);
   end
 
   // ---------------------------------------------------------------------------
@@ -477,13 +509,18 @@ module amp_core_stage_update
       rec_wdata.coid       = event_6.vev.ev.msg.coid;
       rec_wdata.dir_loc    = event_6.dir.insert_loc;
     end
-    rec_wdata.level     = event_6.limit_level;
-    rec_wdata.entry_ts  = event_6.vev.ev.ts;
+    rec_wdata.level = event_6.limit_level;
+    rec_wdata.entry_ts = event_6.vev.ev.ts;
     rec_wdata.entry_seq = event_6.vev.ev.seq;
 
-    qty_wr_en           = go_6 && (rest_new || move || requeue || keep);
-    qty_wr_addr         = handle;
-    qty_wdata           = '{qty: event_6.vev.ev.msg.qty, filled: filled, cancel_pending: 1'b0};
+    // A deferral marks the order, and a cancel by handle clears the mark, so
+    // a wheel entry of a forced cancel later finds the order gone.
+    qty_wr_en = go_6 && (rest_new || move || requeue || keep || defer || (remove && by_handle));
+    qty_wr_addr = handle;
+    qty_wdata = '{qty: event_6.vev.ev.msg.qty, filled: filled, cancel_pending: 1'b0};
+    if (defer || by_handle) begin
+      qty_wdata = '{qty: event_6.qty.qty, filled: event_6.qty.filled, cancel_pending: defer};
+    end
   end
 
   assign alloc_take = go_6 && rest_new;
@@ -503,9 +540,12 @@ module amp_core_stage_update
                         event_6.dir.insert_loc.cam;
 
   always_comb begin
-    dir_req_valid  = 1'b0;
-    dir_req        = '0;
-    dir_req.key    = dir_key(key_lane, event_6.vev.ev.msg.session, event_6.vev.ev.msg.coid);
+    dir_req_valid = 1'b0;
+    dir_req       = '0;
+    dir_req.key   = dir_key(key_lane, event_6.vev.ev.msg.session, event_6.vev.ev.msg.coid);
+    if (by_handle) begin
+      dir_req.key = dir_key(3'(event_6.rec.lane), event_6.rec.session, event_6.rec.coid);
+    end
     dir_req.set0   = event_6.vev.set0;
     dir_req.set1   = event_6.vev.set1;
     dir_req.handle = handle;
@@ -539,6 +579,9 @@ module amp_core_stage_update
     sess_push                = go_6 && (rest_new || remove || admin_session);
     if (remove) begin
       sess_push_req.op = SESS_UNLINK;
+      sess_push_req.session = global_session(event_6.rec.lane, event_6.rec.session);
+      sess_push_req.instrument = event_6.rec.instrument;
+      sess_push_req.side = event_6.rec.side;
     end else if (admin_session) begin
       sess_push_req.op = event_6.vev.ev.admin.op == ADM_SESSION_UP ? SESS_OPEN : SESS_CLOSE;
       sess_push_req.session =
@@ -614,20 +657,123 @@ module amp_core_stage_update
   end
 
   // ---------------------------------------------------------------------------
+  // WHEEL PUSH
+  // ---------------------------------------------------------------------------
+  // The due bucket is ceil((entry + dwell) / bucket), taken as
+  // ((entry + dwell - 1) >> shift) + 1: add in stages 5 and 6, shift in 7,
+  // increment and push in 8.
+  bucket_t  due_shifted_q;
+  book_ev_t push_event;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      due_shifted_q <= event_q[1].due_sum >> bucket_shift;
+    end
+  end
+
+  assign push_event      = event_q[2];
+  assign push_valid      = valid_q[2] && advance && push_event.action == ACT_DEFER;
+  assign push_due_bucket = due_shifted_q + 1'b1;
+
+  always_comb begin
+    push_entry            = '0;
+    push_entry.handle     = push_event.dir.handle;
+    push_entry.instrument = push_event.rec.instrument;
+    push_entry.side       = push_event.rec.side;
+    push_entry.entry_seq  = push_event.rec.entry_seq;
+    push_entry.cancel_seq = push_event.vev.ev.seq;
+    if (push_event.op == OP_HCANCEL) begin
+      push_entry.lane    = push_event.rec.lane;
+      push_entry.session = push_event.rec.session;
+      push_entry.coid    = push_event.rec.coid;
+    end else begin
+      push_entry.lane    = push_event.vev.ev.lane;
+      push_entry.session = push_event.vev.ev.msg.session;
+      push_entry.coid    = push_event.vev.ev.msg.coid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALKS
+  // ---------------------------------------------------------------------------
+  book_ev_t last_event;
+  logic     last_valid;
+
+  assign last_event = event_q[UpdateStages-1];
+  assign last_valid = valid_q[UpdateStages-1];
+
+  always_comb begin
+    walk_start                = 1'b0;
+    walk_start_cmd            = '0;
+    walk_start_cmd.lane       = last_event.vev.ev.lane;
+    walk_start_cmd.session    = last_event.vev.ev.msg.session;
+    walk_start_cmd.instrument = last_event.vev.ev.msg.instrument;
+    walk_start_cmd.side       = last_event.vev.ev.msg.side;
+    walk_start_cmd.seq        = last_event.vev.ev.seq;
+    walk_start_cmd.ts         = last_event.vev.ev.ts;
+    unique case (last_event.op)
+      OP_MASS_CANCEL: begin
+        walk_start          = last_event.action != ACT_REJECT;
+        walk_start_cmd.kind = WALK_MASS;
+      end
+      OP_LANE_DOWN: begin
+        walk_start          = 1'b1;
+        walk_start_cmd.kind = WALK_LANE;
+      end
+      OP_ADMIN: begin
+        walk_start_cmd.lane       = last_event.vev.ev.admin.lane[LaneWidth-1:0];
+        walk_start_cmd.session    = last_event.vev.ev.admin.session;
+        walk_start_cmd.instrument = last_event.vev.ev.admin.instrument;
+        if (last_event.vev.ev.admin.op == ADM_SESSION_DOWN) begin
+          walk_start          = last_event.vev.ev.admin.cancel;
+          walk_start_cmd.kind = WALK_SESSION;
+        end else begin
+          walk_start = last_event.vev.ev.admin.op == ADM_STATE &&
+                       last_event.vev.ev.admin.state == TS_HALTED &&
+                       last_event.vev.ev.admin.purge;
+          walk_start_cmd.kind = WALK_PURGE;
+        end
+        walk_start = walk_start && last_event.vev.admin_status == CMT_OK;
+      end
+      default: begin
+        walk_start = 1'b0;
+      end
+    endcase
+    walk_start = walk_start && last_valid;
+  end
+
+  logic unused_records;
+
+  assign unused_records = ^{push_event, last_event};
+  assign walk_start_vev = last_event.vev;
+  assign walk_count     = last_valid && last_event.op == OP_HCANCEL ? last_event.hc_count
+                                                                    : WALK_COUNT_NONE;
+
+  // ---------------------------------------------------------------------------
   // COUNTERS AND SCOREBOARD VIEW
   // ---------------------------------------------------------------------------
-  assign count_event_done = valid_q[UpdateStages-1];
-  assign count_reject     = valid_q[UpdateStages-1] && event_q[UpdateStages-1].action == ACT_REJECT;
-  assign count_reason     = event_q[UpdateStages-1].reason;
+  // Cancels by handle and walk ends are not events of the ordered stream.
+  assign count_event_done = last_valid && last_event.op != OP_HCANCEL &&
+                            last_event.op != OP_WALK_END;
+  assign count_reject = last_valid && last_event.action == ACT_REJECT;
+  assign count_reason = last_event.reason;
+  assign count_deferred = push_valid;
+  assign count_fired      = last_valid && last_event.op == OP_HCANCEL &&
+                            last_event.hc_kind == HC_FIRE && last_event.action == ACT_CANCEL;
+  assign count_fire_late = last_valid && last_event.action == ACT_LATE;
 
   always_comb begin
     for (int k = 0; k < UpdateStages; k++) begin
       stage_valid[k] = valid_q[k];
-      stage_book[k]       = valid_q[k] && event_q[k].vev.ev.kind == EV_MESSAGE &&
-                            event_q[k].vev.reject == RSN_NONE &&
-                            (event_q[k].op == OP_NEW || event_q[k].op == OP_CANCEL ||
-                             event_q[k].op == OP_REPLACE);
+      stage_book[k]       = valid_q[k] && ((event_q[k].vev.ev.kind == EV_MESSAGE &&
+                                            event_q[k].vev.reject == RSN_NONE &&
+                                            (event_q[k].op == OP_NEW ||
+                                             event_q[k].op == OP_CANCEL ||
+                                             event_q[k].op == OP_REPLACE)) ||
+                                           event_q[k].op == OP_HCANCEL);
       stage_instrument[k] = event_q[k].vev.instrument;
+      stage_replace[k] = stage_book[k] && event_q[k].op == OP_REPLACE;
+      stage_defer[k] = valid_q[k] && k < 3 && event_q[k].action == ACT_DEFER;
     end
   end
 

@@ -28,7 +28,8 @@ module amp_engine
     output book_count_t                   count,
     output logic           [NumLanes-1:0] cam_used,
     output count_t                        live_orders,
-    output logic                          sweep_done
+    output logic                          sweep_done,
+    output wheel_status_t                 wheel_status
 );
 
   // ---------------------------------------------------------------------------
@@ -41,6 +42,8 @@ module amp_engine
   logic                                    core_ctrl_wheel_empty;
   logic               [NumInstruments-1:0] ladder_ctrl_instr_empty;
   event_cfg_t                              ctrl_core_cfg_rd_data;
+  logic                                    core_ctrl_cfg_rd_en;
+  instr_t                                  core_ctrl_cfg_rd_instrument;
 
   logic                                    core_dir_req_valid;
   dir_req_t                                core_dir_req;
@@ -136,8 +139,8 @@ module amp_engine
       .last_commit_instrument(last_commit_instrument),
       .bucket_shift          (bucket_shift),
       .instr_state           (instr_state),
-      .cfg_rd_en             (1'b0),
-      .cfg_rd_instrument     ('0),
+      .cfg_rd_en             (core_ctrl_cfg_rd_en),
+      .cfg_rd_instrument     (core_ctrl_cfg_rd_instrument),
       .cfg_rd_data           (ctrl_core_cfg_rd_data)
   );
 
@@ -217,9 +220,13 @@ module amp_engine
       .out_valid        (out_valid),
       .out_ready        (out_ready),
       .out              (out),
+      .cfg_rd_en        (core_ctrl_cfg_rd_en),
+      .cfg_rd_instrument(core_ctrl_cfg_rd_instrument),
+      .cfg_rd_data      (ctrl_core_cfg_rd_data),
       .book_idle        (core_ctrl_book_idle),
       .count            (count),
-      .wheel_empty      (core_ctrl_wheel_empty)
+      .wheel_empty      (core_ctrl_wheel_empty),
+      .wheel_status     (wheel_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -318,7 +325,6 @@ module amp_engine
 
   logic unused_ok;
 
-  assign unused_ok = &{1'b0, ctrl_core_cfg_rd_data, store_core_snext_rd_data,
-                       store_core_stab_rd_data};
+  assign unused_ok = &{1'b0, store_core_snext_rd_data, store_core_stab_rd_data};
 
 endmodule

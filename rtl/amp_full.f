@@ -43,12 +43,15 @@ rtl/amp_ladder_search.sv
 rtl/amp_price_ladder.sv
 rtl/amp_price_ladder_sva.sv
 rtl/amp_mrt.sv
+rtl/amp_mrt_wheel.sv
+rtl/amp_mrt_wheel_sva.sv
 rtl/amp_core_issue.sv
 rtl/amp_core_stage_lookup.sv
 rtl/amp_core_stage_update.sv
 rtl/amp_core_fill.sv
 rtl/amp_core_report.sv
 rtl/amp_core_queues.sv
+rtl/amp_core_hc.sv
 rtl/amp_match_core.sv
 rtl/amp_match_core_sva.sv
 rtl/amp_engine.sv

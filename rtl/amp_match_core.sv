@@ -85,153 +85,206 @@ module amp_match_core
     input  logic      out_ready,
     output book_out_t out,
 
-    output logic        book_idle,
-    output book_count_t count,
-    output logic        wheel_empty
+    // live settings of an instrument, for firings and walks
+    output logic       cfg_rd_en,
+    output instr_t     cfg_rd_instrument,
+    input  event_cfg_t cfg_rd_data,
+
+    output logic          book_idle,
+    output book_count_t   count,
+    output logic          wheel_empty,
+    output wheel_status_t wheel_status
 );
 
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic                                     advance;
-  logic                                     issue_valid;
-  book_ev_t                                 issue_event;
-  logic                                     barrier_active;
-  logic                                     decided_valid;
-  book_ev_t                                 decided_event;
+  logic                                                   advance;
+  logic                                                   issue_valid;
+  book_ev_t                                               issue_event;
+  logic                                                   barrier_active;
+  logic                                                   decided_valid;
+  book_ev_t                                               decided_event;
 
-  logic                                     lookup_dir_valid;
-  dir_req_t                                 lookup_dir_req;
-  logic                                     lookup_order_rd_en;
-  handle_t                                  lookup_order_rd_addr;
-  logic                                     lookup_level_rd_en;
-  level_addr_t                              lookup_level_rd_addr;
-  logic                                     prime_valid;
-  book_ev_t                                 prime_event;
+  logic                                                   lookup_dir_valid;
+  dir_req_t                                               lookup_dir_req;
+  logic                                                   lookup_order_rd_en;
+  handle_t                                                lookup_order_rd_addr;
+  logic                                                   lookup_level_rd_en;
+  level_addr_t                                            lookup_level_rd_addr;
+  logic                                                   prime_valid;
+  book_ev_t                                               prime_event;
 
-  logic          [        LookupStages-1:0] lookup_stage_valid;
-  logic          [        LookupStages-1:0] lookup_stage_book;
-  instr_t                                   lookup_stage_instrument[LookupStages];
-  logic          [        LookupStages-1:0] lookup_stage_directory;
-  dir_set_t                                 lookup_stage_set0      [LookupStages];
-  dir_set_t                                 lookup_stage_set1      [LookupStages];
-  lane_t                                    lookup_stage_lane      [LookupStages];
-  logic          [        LookupStages-1:0] lookup_stage_cam;
-  logic          [        UpdateStages-1:0] update_stage_valid;
-  logic          [        UpdateStages-1:0] update_stage_book;
-  instr_t                                   update_stage_instrument[UpdateStages];
-  logic          [          BookStages-1:0] stage_book;
-  instr_t                                   stage_instrument       [  BookStages];
-  logic          [$clog2(BookStages+1)-1:0] stage_count;
+  logic          [        LookupStages-1:0]               lookup_stage_valid;
+  logic          [        LookupStages-1:0]               lookup_stage_book;
+  instr_t                                                 lookup_stage_instrument[LookupStages];
+  logic          [        LookupStages-1:0]               lookup_stage_directory;
+  dir_set_t                                               lookup_stage_set0      [LookupStages];
+  dir_set_t                                               lookup_stage_set1      [LookupStages];
+  lane_t                                                  lookup_stage_lane      [LookupStages];
+  logic          [        LookupStages-1:0]               lookup_stage_cam;
+  logic          [        LookupStages-1:0]               lookup_stage_hc;
+  logic          [        LookupStages-1:0]               lookup_stage_replace;
+  logic          [        LookupStages-1:0]               lookup_stage_defer;
+  logic          [        UpdateStages-1:0]               update_stage_replace;
+  logic          [        UpdateStages-1:0]               update_stage_defer;
+  logic          [          BookStages-1:0]               stage_replace;
+  logic          [        UpdateStages-1:0]               update_stage_valid;
+  logic          [        UpdateStages-1:0]               update_stage_book;
+  instr_t                                                 update_stage_instrument[UpdateStages];
+  logic          [          BookStages-1:0]               stage_book;
+  instr_t                                                 stage_instrument       [  BookStages];
+  logic          [$clog2(BookStages+1)-1:0]               stage_count;
 
   // mrt
-  ts_t                                      mrt_stamp_ts;
-  bucket_stamp_t                            mrt_stamp;
-  logic          [          DwellWidth-1:0] mrt_limit_low_ts;
-  dwell_t                                   mrt_limit_low_dwell;
-  logic          [            DwellWidth:0] mrt_limit_low;
-  logic          [  TsWidth-DwellWidth-1:0] mrt_limit_high_ts;
-  logic                                     mrt_limit_high_borrow;
-  logic          [            DwellWidth:0] mrt_limit_high;
-  ts_t                                      mrt_check_entry_ts;
-  ts_t                                      mrt_check_limit;
-  logic                                     mrt_check_underflow;
-  mrt_mode_e                                mrt_check_mode;
-  logic                                     mrt_check_eligible;
-  level_mrt_t                               mrt_new_stored;
-  logic                                     mrt_new_occupied;
-  bucket_stamp_t                            mrt_new_stamp;
-  logic          [                     4:0] mrt_new_clear_from;
-  logic          [          EpochWidth-1:0] mrt_new_epoch;
-  level_mrt_t                               mrt_new_aligned;
-  level_mrt_t                               mrt_old_stored;
-  logic                                     mrt_old_occupied;
-  bucket_stamp_t                            mrt_old_stamp;
-  logic          [                     4:0] mrt_old_clear_from;
-  logic          [          EpochWidth-1:0] mrt_old_epoch;
-  level_mrt_t                               mrt_old_aligned;
+  ts_t                                                    mrt_stamp_ts;
+  bucket_stamp_t                                          mrt_stamp;
+  logic          [          DwellWidth-1:0]               mrt_limit_low_ts;
+  dwell_t                                                 mrt_limit_low_dwell;
+  logic          [            DwellWidth:0]               mrt_limit_low;
+  logic          [  TsWidth-DwellWidth-1:0]               mrt_limit_high_ts;
+  logic                                                   mrt_limit_high_borrow;
+  logic          [            DwellWidth:0]               mrt_limit_high;
+  ts_t                                                    mrt_check_entry_ts;
+  ts_t                                                    mrt_check_limit;
+  logic                                                   mrt_check_underflow;
+  mrt_mode_e                                              mrt_check_mode;
+  logic                                                   mrt_check_eligible;
+  level_mrt_t                                             mrt_new_stored;
+  logic                                                   mrt_new_occupied;
+  bucket_stamp_t                                          mrt_new_stamp;
+  logic          [                     4:0]               mrt_new_clear_from;
+  logic          [          EpochWidth-1:0]               mrt_new_epoch;
+  level_mrt_t                                             mrt_new_aligned;
+  level_mrt_t                                             mrt_old_stored;
+  logic                                                   mrt_old_occupied;
+  bucket_stamp_t                                          mrt_old_stamp;
+  logic          [                     4:0]               mrt_old_clear_from;
+  logic          [          EpochWidth-1:0]               mrt_old_epoch;
+  level_mrt_t                                             mrt_old_aligned;
 
   // update stages
-  logic                                     fill_go;
-  fill_start_t                              fill_start;
-  logic                                     fill_done;
-  fill_result_t                             fill_result;
-  logic                                     update_level_wr_en;
-  level_addr_t                              update_level_wr_addr;
-  level_ptr_t                               update_ptr_wdata;
-  agg_qty_t                                 update_agg_wdata;
-  level_mrt_t                               update_mrt_wdata;
-  book_ev_t                                 update_level_wr_event;
-  logic                                     update_rec_wr_en;
-  handle_t                                  update_rec_wr_addr;
-  order_rec_t                               update_rec_wdata;
-  logic                                     update_qty_wr_en;
-  handle_t                                  update_qty_wr_addr;
-  order_qty_t                               update_qty_wdata;
-  logic                                     update_lnext_wr_en;
-  handle_t                                  update_lnext_wr_addr;
-  handle_ptr_t                              update_lnext_wdata;
-  logic                                     update_lprev_wr_en;
-  handle_t                                  update_lprev_wr_addr;
-  handle_ptr_t                              update_lprev_wdata;
-  logic                                     update_dir_valid;
-  dir_req_t                                 update_dir_req;
-  logic                                     update_sess_push;
-  session_req_t                             update_sess_req;
-  logic                                     update_free_push;
-  handle_t                                  update_free_handle;
-  logic                                     update_occ_push;
-  occ_req_t                                 update_occ_req;
-  logic                                     update_item_valid;
-  book_out_t                                update_item;
-  logic                                     count_event_done;
-  logic                                     count_reject;
-  reason_e                                  count_reason;
+  logic                                                   fill_go;
+  fill_start_t                                            fill_start;
+  logic                                                   fill_done;
+  fill_result_t                                           fill_result;
+  logic                                                   update_level_wr_en;
+  level_addr_t                                            update_level_wr_addr;
+  level_ptr_t                                             update_ptr_wdata;
+  agg_qty_t                                               update_agg_wdata;
+  level_mrt_t                                             update_mrt_wdata;
+  book_ev_t                                               update_level_wr_event;
+  logic                                                   update_rec_wr_en;
+  handle_t                                                update_rec_wr_addr;
+  order_rec_t                                             update_rec_wdata;
+  logic                                                   update_qty_wr_en;
+  handle_t                                                update_qty_wr_addr;
+  order_qty_t                                             update_qty_wdata;
+  logic                                                   update_lnext_wr_en;
+  handle_t                                                update_lnext_wr_addr;
+  handle_ptr_t                                            update_lnext_wdata;
+  logic                                                   update_lprev_wr_en;
+  handle_t                                                update_lprev_wr_addr;
+  handle_ptr_t                                            update_lprev_wdata;
+  logic                                                   update_dir_valid;
+  dir_req_t                                               update_dir_req;
+  logic                                                   update_sess_push;
+  session_req_t                                           update_sess_req;
+  logic                                                   update_free_push;
+  handle_t                                                update_free_handle;
+  logic                                                   update_occ_push;
+  occ_req_t                                               update_occ_req;
+  logic                                                   update_item_valid;
+  book_out_t                                              update_item;
+  logic                                                   count_event_done;
+  logic                                                   count_reject;
+  reason_e                                                count_reason;
+  logic                                                   count_deferred;
+  logic                                                   count_fired;
+  logic                                                   count_fire_late;
+  logic                                                   count_mass_cancel;
+
+  // wheel
+  logic                                                   push_valid;
+  wheel_entry_t                                           push_entry;
+  bucket_t                                                push_due_bucket;
+  logic                                                   adv_valid;
+  bucket_t                                                adv_bucket;
+  logic                                                   adv_done;
+  logic                                                   adv_busy;
+  logic                                                   fire_valid;
+  logic                                                   fire_ready;
+  wheel_entry_t                                           fire_entry;
+  bucket_t                                                fire_due_bucket;
+  logic                                                   wheel_full;
+
+  // cancels by handle and walks
+  logic                                                   inject_valid;
+  book_ev_t                                               inject_event;
+  logic                                                   inject_take;
+  logic                                                   hold;
+  logic                                                   held_valid;
+  bucket_t                                                held_bucket;
+  logic                                                   walk_start;
+  walk_cmd_t                                              walk_start_cmd;
+  vevent_t                                                walk_start_vev;
+  walk_count_e                                            walk_count;
+  logic                                                   walk_active;
+  logic                                                   walk_cmd_valid;
+  logic                                                   walk_cmd_ready;
+  walk_cmd_t                                              walk_cmd;
+  logic                                                   walk_hc_valid;
+  logic                                                   walk_hc_ready;
+  hcancel_t                                               walk_hc;
+  logic                                                   walk_done;
+  logic                                                   hc_cfg_rd_en;
+  count_t        [      NumInstruments-1:0][NumSides-1:0] side_count;
+  instr_t                                                 hc_cfg_rd_instrument;
 
   // fill loop
-  logic                                     fill_active;
-  logic                                     fill_level_rd_en;
-  level_addr_t                              fill_level_rd_addr;
-  logic                                     fill_level_wr_en;
-  level_addr_t                              fill_level_wr_addr;
-  level_ptr_t                               fill_ptr_wdata;
-  agg_qty_t                                 fill_agg_wdata;
-  logic                                     fill_order_rd_en;
-  handle_t                                  fill_order_rd_addr;
-  logic                                     fill_qty_wr_en;
-  handle_t                                  fill_qty_wr_addr;
-  order_qty_t                               fill_qty_wdata;
-  logic                                     fill_lnext_rd_en;
-  handle_t                                  fill_lnext_rd_addr;
-  logic                                     fill_lprev_wr_en;
-  handle_t                                  fill_lprev_wr_addr;
-  handle_ptr_t                              fill_lprev_wdata;
-  logic                                     fill_dir_valid;
-  dir_req_t                                 fill_dir_req;
-  logic                                     fill_sess_push;
-  session_req_t                             fill_sess_req;
-  logic                                     fill_free_push;
-  handle_t                                  fill_free_handle;
-  logic                                     fill_occ_push;
-  occ_req_t                                 fill_occ_req;
-  logic                                     fill_item_valid;
-  book_out_t                                fill_item;
-  logic                                     count_fill;
+  logic                                                   fill_active;
+  logic                                                   fill_level_rd_en;
+  level_addr_t                                            fill_level_rd_addr;
+  logic                                                   fill_level_wr_en;
+  level_addr_t                                            fill_level_wr_addr;
+  level_ptr_t                                             fill_ptr_wdata;
+  agg_qty_t                                               fill_agg_wdata;
+  logic                                                   fill_order_rd_en;
+  handle_t                                                fill_order_rd_addr;
+  logic                                                   fill_qty_wr_en;
+  handle_t                                                fill_qty_wr_addr;
+  order_qty_t                                             fill_qty_wdata;
+  logic                                                   fill_lnext_rd_en;
+  handle_t                                                fill_lnext_rd_addr;
+  logic                                                   fill_lprev_wr_en;
+  handle_t                                                fill_lprev_wr_addr;
+  handle_ptr_t                                            fill_lprev_wdata;
+  logic                                                   fill_dir_valid;
+  dir_req_t                                               fill_dir_req;
+  logic                                                   fill_sess_push;
+  session_req_t                                           fill_sess_req;
+  logic                                                   fill_free_push;
+  handle_t                                                fill_free_handle;
+  logic                                                   fill_occ_push;
+  occ_req_t                                               fill_occ_req;
+  logic                                                   fill_item_valid;
+  book_out_t                                              fill_item;
+  logic                                                   count_fill;
 
   // queues
-  logic          [                     5:0] out_room;
-  logic                                     out_empty;
-  logic                                     report_in_ready;
-  logic          [                     3:0] sess_room;
-  logic          [                     3:0] free_room;
-  logic          [                     3:0] occ_room;
-  logic                                     sess_empty;
-  logic                                     free_empty;
-  logic          [      NumInstruments-1:0] occ_pending;
-  logic                                     cross_quiet;
-  logic                                     issue_quiet;
-  logic                                     book_quiet;
+  logic          [                     5:0]               out_room;
+  logic                                                   out_empty;
+  logic                                                   report_in_ready;
+  logic          [                     3:0]               sess_room;
+  logic          [                     3:0]               free_room;
+  logic          [                     3:0]               occ_room;
+  logic                                                   sess_empty;
+  logic                                                   free_empty;
+  logic          [      NumInstruments-1:0]               occ_pending;
+  logic                                                   cross_quiet;
+  logic                                                   issue_quiet;
+  logic                                                   book_quiet;
 
   // ---------------------------------------------------------------------------
   // ISSUE
@@ -241,11 +294,13 @@ module amp_match_core
     for (int k = 0; k < LookupStages; k++) begin
       stage_book[k]       = lookup_stage_book[k];
       stage_instrument[k] = lookup_stage_instrument[k];
+      stage_replace[k]    = lookup_stage_replace[k];
       stage_count         = stage_count + 4'(lookup_stage_valid[k]);
     end
     for (int k = 0; k < UpdateStages; k++) begin
       stage_book[LookupStages+k]       = update_stage_book[k];
       stage_instrument[LookupStages+k] = update_stage_instrument[k];
+      stage_replace[LookupStages+k]    = update_stage_replace[k];
       stage_count                      = stage_count + 4'(update_stage_valid[k]);
     end
   end
@@ -256,6 +311,13 @@ module amp_match_core
       .vev_valid       (vev_valid),
       .vev_ready       (vev_ready),
       .vev             (vev),
+      .bucket_shift    (bucket_shift),
+      .inject_valid    (inject_valid),
+      .inject_event    (inject_event),
+      .inject_take     (inject_take),
+      .hold            (hold),
+      .held_valid      (held_valid),
+      .held_bucket     (held_bucket),
       .best_bid        (best_bid),
       .best_ask        (best_ask),
       .best_busy       (best_busy),
@@ -266,6 +328,8 @@ module amp_match_core
       .stage_set1      (lookup_stage_set1),
       .stage_lane      (lookup_stage_lane),
       .stage_cam       (lookup_stage_cam),
+      .stage_hc        (lookup_stage_hc),
+      .stage_replace   (stage_replace),
       .occ_pending     (occ_pending),
       .stage_count     (stage_count),
       .freeze          (!advance),
@@ -330,6 +394,7 @@ module amp_match_core
       .mrt_new_clear_from   (mrt_new_clear_from),
       .mrt_new_epoch        (mrt_new_epoch),
       .mrt_new_aligned      (mrt_new_aligned),
+      .wheel_full           (wheel_full),
       .prime_valid          (prime_valid),
       .prime_event          (prime_event),
       .stage_valid          (lookup_stage_valid),
@@ -340,6 +405,9 @@ module amp_match_core
       .stage_set1           (lookup_stage_set1),
       .stage_lane           (lookup_stage_lane),
       .stage_cam            (lookup_stage_cam),
+      .stage_hc             (lookup_stage_hc),
+      .stage_replace        (lookup_stage_replace),
+      .stage_defer          (lookup_stage_defer),
       .decided_valid        (decided_valid),
       .decided_event        (decided_event)
   );
@@ -370,8 +438,7 @@ module amp_match_core
       .old_stamp        (mrt_old_stamp),
       .old_clear_from   (mrt_old_clear_from),
       .old_epoch        (mrt_old_epoch),
-      .old_aligned      (mrt_old_aligned),
-      .wheel_empty      (wheel_empty)
+      .old_aligned      (mrt_old_aligned)
   );
 
   amp_core_stage_update u_update (
@@ -424,13 +491,110 @@ module amp_match_core
       .occ_push_req      (update_occ_req),
       .item_valid        (update_item_valid),
       .item              (update_item),
+      .bucket_shift      (bucket_shift),
+      .push_valid        (push_valid),
+      .push_entry        (push_entry),
+      .push_due_bucket   (push_due_bucket),
+      .walk_start        (walk_start),
+      .walk_start_cmd    (walk_start_cmd),
+      .walk_start_vev    (walk_start_vev),
+      .walk_count        (walk_count),
       .count_event_done  (count_event_done),
       .count_reject      (count_reject),
       .count_reason      (count_reason),
+      .count_deferred    (count_deferred),
+      .count_fired       (count_fired),
+      .count_fire_late   (count_fire_late),
       .stage_valid       (update_stage_valid),
       .stage_book        (update_stage_book),
-      .stage_instrument  (update_stage_instrument)
+      .stage_instrument  (update_stage_instrument),
+      .stage_replace     (update_stage_replace),
+      .stage_defer       (update_stage_defer)
   );
+
+  // ---------------------------------------------------------------------------
+  // TIMER WHEEL
+  // ---------------------------------------------------------------------------
+  amp_mrt_wheel u_wheel (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bucket_shift   (bucket_shift),
+      .push_valid     (push_valid),
+      .push_entry     (push_entry),
+      .push_due_bucket(push_due_bucket),
+      .adv_valid      (adv_valid),
+      .adv_bucket     (adv_bucket),
+      .adv_done       (adv_done),
+      .adv_busy       (adv_busy),
+      .fire_valid     (fire_valid),
+      .fire_ready     (fire_ready),
+      .fire_entry     (fire_entry),
+      .fire_due_bucket(fire_due_bucket),
+      .count          (wheel_status.count),
+      .high_water     (wheel_status.high_water),
+      .empty          (wheel_empty),
+      .full           (wheel_full)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DRAIN AND WALKS
+  // ---------------------------------------------------------------------------
+  amp_core_hc u_hc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bucket_shift     (bucket_shift),
+      .held_valid       (held_valid),
+      .held_bucket      (held_bucket),
+      .hold             (hold),
+      .inject_valid     (inject_valid),
+      .inject_event     (inject_event),
+      .inject_take      (inject_take),
+      .defer_in_flight  (|{lookup_stage_defer, update_stage_defer}),
+      .stages_empty     (stage_count == '0),
+      .adv_valid        (adv_valid),
+      .adv_bucket       (adv_bucket),
+      .adv_done         (adv_done),
+      .adv_busy         (adv_busy),
+      .wheel_empty      (wheel_empty),
+      .fire_valid       (fire_valid),
+      .fire_ready       (fire_ready),
+      .fire_entry       (fire_entry),
+      .fire_due_bucket  (fire_due_bucket),
+      .cfg_rd_en        (hc_cfg_rd_en),
+      .cfg_rd_instrument(hc_cfg_rd_instrument),
+      .cfg_rd_data      (cfg_rd_data),
+      .walk_start       (walk_start),
+      .walk_start_cmd   (walk_start_cmd),
+      .walk_start_vev   (walk_start_vev),
+      .walk_count       (walk_count),
+      .walk_active      (walk_active),
+      .cmd_valid        (walk_cmd_valid),
+      .cmd_ready        (walk_cmd_ready),
+      .cmd              (walk_cmd),
+      .hc_valid         (walk_hc_valid),
+      .hc_ready         (walk_hc_ready),
+      .hc               (walk_hc),
+      .walk_done        (walk_done),
+      .count_mass_cancel(count_mass_cancel)
+  );
+
+  // Until the walker is in place a walk ends as soon as it starts.
+  logic walk_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_done_q <= 1'b0;
+    end else begin
+      walk_done_q <= walk_cmd_valid;
+    end
+  end
+
+  assign walk_cmd_ready    = 1'b1;
+  assign walk_hc_valid     = 1'b0;
+  assign walk_hc           = '0;
+  assign walk_done         = walk_done_q;
+  assign cfg_rd_en         = hc_cfg_rd_en;
+  assign cfg_rd_instrument = hc_cfg_rd_instrument;
 
   // ---------------------------------------------------------------------------
   // FILL LOOP
@@ -623,15 +787,61 @@ module amp_match_core
     if (!rst_n) begin
       count <= '0;
     end else begin
-      count.event_done <= count_event_done;
-      count.fill       <= count_fill;
-      count.reject     <= count_reject;
-      count.reason     <= count_reject ? count_reason : RSN_NONE;
+      count.event_done  <= count_event_done;
+      count.fill        <= count_fill;
+      count.reject      <= count_reject;
+      count.reason      <= count_reject ? count_reason : RSN_NONE;
+      count.mass_cancel <= count_mass_cancel;
+      count.deferred    <= count_deferred;
+      count.fired       <= count_fired;
+      count.fire_late   <= count_fire_late;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESTING ORDERS PER INSTRUMENT AND SIDE
+  // ---------------------------------------------------------------------------
+  // Every order that rests links into its session list and every order that
+  // leaves the book unlinks, so the session requests carry the count.
+  logic   side_push_q;
+  logic   side_add_q;
+  instr_t side_instrument_q;
+  logic   side_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_push_q <= 1'b0;
+    end else begin
+      side_push_q <= (update_sess_push && update_sess_req.op inside {SESS_LINK, SESS_UNLINK}) ||
+                     fill_sess_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    side_add_q        <= update_sess_push && update_sess_req.op == SESS_LINK;
+    side_instrument_q <= update_sess_push ? update_sess_req.instrument : fill_sess_req.instrument;
+    side_q            <= update_sess_push ? update_sess_req.side : fill_sess_req.side;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NumInstruments; i++) begin
+        for (int side = 0; side < NumSides; side++) begin
+          side_count[i][side] <= '0;
+        end
+      end
+    end else if (side_push_q) begin
+      if (side_add_q) begin
+        side_count[side_instrument_q][side_q] <= side_count[side_instrument_q][side_q] + 1'b1;
+      end else begin
+        side_count[side_instrument_q][side_q] <= side_count[side_instrument_q][side_q] - 1'b1;
+      end
     end
   end
 
   logic unused_ok;
 
-  assign unused_ok = &{1'b0, barrier_active, out_empty, sess_in_ready, free_in_ready, occ_in_ready};
+  assign unused_ok = &{1'b0, barrier_active, out_empty, sess_in_ready, free_in_ready, occ_in_ready,
+                       walk_active, walk_cmd, walk_hc_ready, side_count};
 
 endmodule

@@ -35,9 +35,7 @@ module amp_mrt
     input  bucket_stamp_t                  old_stamp,
     input  logic          [           4:0] old_clear_from,
     input  logic          [EpochWidth-1:0] old_epoch,
-    output level_mrt_t                     old_aligned,
-
-    output logic wheel_empty
+    output level_mrt_t                     old_aligned
 );
 
   // ---------------------------------------------------------------------------
@@ -91,10 +89,5 @@ module amp_mrt
 
   assign new_aligned = realign(new_stored, new_occupied, new_stamp, new_clear_from, new_epoch);
   assign old_aligned = realign(old_stored, old_occupied, old_stamp, old_clear_from, old_epoch);
-
-  // ---------------------------------------------------------------------------
-  // TIMER WHEEL
-  // ---------------------------------------------------------------------------
-  assign wheel_empty = 1'b1;
 
 endmodule

@@ -173,6 +173,7 @@ module amp_top
   book_count_t                   engine_csr_count;
   logic           [NumLanes-1:0] engine_csr_cam_used;
   count_t                        engine_csr_live_orders;
+  wheel_status_t                 engine_csr_wheel_status;
 
   amp_engine u_engine (
       .clk                   (clk),
@@ -195,7 +196,8 @@ module amp_top
       .count                 (engine_csr_count),
       .cam_used              (engine_csr_cam_used),
       .live_orders           (engine_csr_live_orders),
-      .sweep_done            (engine_top_sweep_done)
+      .sweep_done            (engine_top_sweep_done),
+      .wheel_status          (engine_csr_wheel_status)
   );
 
   // PUBLISHER
@@ -282,5 +284,10 @@ module amp_top
       .egress_report_level   (pub_csr_report_level),
       .egress_md_level       (pub_csr_md_level)
   );
+
+  // wheel status registers are not in the map yet
+  logic unused_wheel_status;
+
+  assign unused_wheel_status = ^engine_csr_wheel_status;
 
 endmodule

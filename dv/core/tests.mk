@@ -72,3 +72,8 @@ TESTS += core_cross_after
 core_cross_after_TOP  := amp_engine_tb
 core_cross_after_F    := dv/core/core_tb.f
 core_cross_after_ARGS := +seed=1 +test=cross_after
+
+TESTS += core_defer
+core_defer_TOP  := amp_defer_tb
+core_defer_F    := dv/core/defer_tb.f
+core_defer_ARGS := +seed=1

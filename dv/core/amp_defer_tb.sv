@@ -1,0 +1,431 @@
+// Directed deferred-cancel testbench of the engine, with expected reports written out by hand.
+`timescale 1ns / 1ps
+
+module amp_defer_tb;
+  import amp_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET AND DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25 clk = ~clk;
+  end
+
+  logic                          ev_valid;
+  logic                          ev_ready;
+  event_t                        ev;
+  logic                          out_valid;
+  logic                          out_ready;
+  book_out_t                     out;
+  shadow_write_t                 shadow_wr;
+  logic           [        31:0] shadow_rd_data;
+  commit_status_e                last_commit_status;
+  instr_t                        last_commit_instrument;
+  bucket_shift_t                 bucket_shift;
+  trading_state_e                instr_state            [NumInstruments];
+  book_count_t                   count;
+  logic           [NumLanes-1:0] cam_used;
+  count_t                        live_orders;
+  logic                          sweep_done;
+  wheel_status_t                 wheel_status;
+
+  amp_engine dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ev_valid              (ev_valid),
+      .ev_ready              (ev_ready),
+      .ev                    (ev),
+      .out_valid             (out_valid),
+      .out_ready             (out_ready),
+      .out                   (out),
+      .shadow_wr             (shadow_wr),
+      .shadow_rd_en          (1'b0),
+      .shadow_rd_instrument  ('0),
+      .shadow_rd_field       ('0),
+      .shadow_rd_data        (shadow_rd_data),
+      .last_commit_status    (last_commit_status),
+      .last_commit_instrument(last_commit_instrument),
+      .bucket_shift          (bucket_shift),
+      .instr_state           (instr_state),
+      .count                 (count),
+      .cam_used              (cam_used),
+      .live_orders           (live_orders),
+      .sweep_done            (sweep_done),
+      .wheel_status          (wheel_status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT CAPTURE
+  // ---------------------------------------------------------------------------
+  book_out_t got            [$];
+  book_out_t want           [$];
+  int        errors;
+  int        deferred_count;
+  int        fired_count;
+  int        late_count;
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) got.push_back(out);
+    if (rst_n) begin
+      deferred_count += int'(count.deferred);
+      fired_count += int'(count.fired);
+      late_count += int'(count.fire_late);
+    end
+  end
+
+  always @(posedge clk) out_ready <= $urandom_range(99) >= 30;
+
+  function automatic string show(book_out_t item);
+    if (item.is_md) begin
+      return $sformatf(
+          "md type=%0d side=%0d ins=%0d seq=%0d price=%0d qty=%0d count=%0d last=%0d",
+          item.md.mtype,
+          item.md.side,
+          item.md.instrument,
+          item.md.event_seq,
+          item.md.price,
+          item.md.qty,
+          item.md.count,
+          item.last
+      );
+    end
+    return $sformatf(
+        "report type=%0d rsn=%0d side=%0d ot=%0d ins=%0d lane=%0d ses=%0d seq=%0d ts=%0d coid=%0h price=%0d qty=%0d leaves=%0d filled=%0d mid=%0d aux=%0h last=%0d",
+        item.report.rtype,
+        item.report.reason,
+        item.report.side,
+        item.report.order_type,
+        item.report.instrument,
+        item.report.lane,
+        item.report.session,
+        item.report.event_seq,
+        item.report.ts,
+        item.report.coid,
+        item.report.price,
+        item.report.qty,
+        item.report.leaves,
+        item.report.filled,
+        item.report.match_id,
+        item.report.aux,
+        item.last
+    );
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS
+  // ---------------------------------------------------------------------------
+  seq_t next_seq;
+
+  task automatic send(event_t e, ts_t ts);
+    e.seq = next_seq;
+    e.ts  = ts;
+    next_seq++;
+    if (clk) @(negedge clk);
+    ev       = e;
+    ev_valid = 1'b1;
+    #1;
+    while (!ev_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    ev_valid = 1'b0;
+  endtask
+
+  function automatic event_t message(msg_type_e kind, coid_t coid, int side, int price, int qty);
+    event_t e;
+    e                = '0;
+    e.kind           = EV_MESSAGE;
+    e.lane           = lane_t'(1);
+    e.msg.kind       = kind;
+    e.msg.order_type = ORD_LIMIT;
+    e.msg.side       = side_scope_e'(side);
+    e.msg.session    = session_t'(1);
+    e.msg.account    = account_t'(7);
+    e.msg.coid       = coid;
+    e.msg.price      = price_t'(price);
+    e.msg.qty        = qty_t'(qty);
+    return e;
+  endfunction
+
+  task automatic admin(admin_op_e op, trading_state_e state, ts_t ts);
+    event_t e;
+    e               = '0;
+    e.kind          = EV_ADMIN;
+    e.admin.op      = op;
+    e.admin.state   = state;
+    e.admin.lane    = 3'd1;
+    e.admin.session = session_t'(1);
+    send(e, ts);
+  endtask
+
+  task automatic time_event(ts_t ts);
+    event_t e;
+    e      = '0;
+    e.kind = EV_TIME;
+    send(e, ts);
+  endtask
+
+  task automatic shadow_write(int field, logic [31:0] data);
+    if (clk) @(negedge clk);
+    shadow_wr.valid      = 1'b1;
+    shadow_wr.instrument = '0;
+    shadow_wr.field      = 4'(field);
+    shadow_wr.data       = data;
+    @(negedge clk);
+    shadow_wr.valid = 1'b0;
+  endtask
+
+  task automatic settle();
+    repeat (50) @(posedge clk);
+    while (!dut.u_match_core.book_idle || out_valid) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // EXPECTED ITEMS
+  // ---------------------------------------------------------------------------
+  function automatic report_t order_fields(report_type_e rtype, reason_e reason, int side,
+                                           seq_t seq, ts_t ts, coid_t coid, int price, int qty,
+                                           int leaves, int filled);
+    report_t r;
+    r            = '0;
+    r.rtype      = rtype;
+    r.reason     = reason;
+    r.side       = 2'(side);
+    r.order_type = ORD_LIMIT;
+    r.lane       = lane_t'(1);
+    r.session    = session_t'(1);
+    r.event_seq  = seq;
+    r.ts         = ts;
+    r.coid       = coid;
+    r.price      = price_t'(price);
+    r.qty        = qty_t'(qty);
+    r.leaves     = qty_t'(leaves);
+    r.filled     = qty_t'(filled);
+    return r;
+  endfunction
+
+  task automatic expect_report(report_t r, logic last);
+    book_out_t item;
+    item        = '0;
+    item.report = r;
+    item.last   = last;
+    want.push_back(item);
+  endtask
+
+  task automatic expect_level(int side, seq_t seq, int price, int qty, int orders, logic last);
+    book_out_t item;
+    item              = '0;
+    item.is_md        = 1'b1;
+    item.last         = last;
+    item.md.mtype     = MD_LEVEL;
+    item.md.side      = side[0];
+    item.md.event_seq = seq;
+    item.md.price     = price_t'(price);
+    item.md.qty       = agg_qty_t'(qty);
+    item.md.count     = 32'(orders);
+    want.push_back(item);
+  endtask
+
+  task automatic expect_new(seq_t seq, ts_t ts, coid_t coid, int side, int price, int qty,
+                            int level_qty, int orders);
+    expect_report(order_fields(RPT_ACK_NEW, RSN_NONE, side, seq, ts, coid, price, qty, qty, 0),
+                  1'b0);
+    expect_level(side, seq, price, level_qty, orders, 1'b1);
+  endtask
+
+  task automatic check_all(string name);
+    if (got.size() != want.size()) begin
+      errors++;
+      $error("%s: %0d items, want %0d", name, got.size(), want.size());
+    end
+    foreach (want[n]) begin
+      if (n >= got.size()) break;
+      if (got[n] != want[n]) begin
+        errors++;
+        $error("%s item %0d\n  got  %s\n  want %s", name, n, show(got[n]), show(want[n]));
+      end
+    end
+    $display("%s: %0d items checked", name, want.size());
+    got.delete();
+    want.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SCENARIO
+  // ---------------------------------------------------------------------------
+  // Dwell 1,500 ns and 1,024 ns buckets: an order entered at t is due in
+  // bucket ceil((t + 1500) / 1024).
+  task automatic run_defer();
+    seq_t s_cancel_a, s_cancel_c, s_cancel_e, s_cancel_f, s;
+    report_t r;
+
+    shadow_write(0, 1);  // tick
+    shadow_write(1, 1);  // lot
+    shadow_write(2, 0);  // band low
+    shadow_write(3, 511);  // band high
+    shadow_write(4, 1000);  // max quantity
+    shadow_write(6, 1500);  // dwell
+    shadow_write(7, MRT_DEFER);
+    repeat (2) @(posedge clk);
+    admin(ADM_COMMIT, TS_HALTED, 1000);
+    admin(ADM_STATE, TS_CONTINUOUS, 1000);
+    admin(ADM_SESSION_UP, TS_HALTED, 1000);
+    settle();
+    got.delete();
+
+    // A rests, its early cancel is deferred to bucket 12
+    s = next_seq;
+    send(message(MSG_NEW, 'hA, 0, 100, 10), 10000);
+    expect_new(s, 10000, 'hA, 0, 100, 10, 10, 1);
+    s_cancel_a = next_seq;
+    send(message(MSG_CANCEL, 'hA, 0, 0, 0), 10500);
+    expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 0, s_cancel_a, 10500, 'hA, 100, 10, 0, 0),
+                  1'b1);
+
+    // a second cancel and a replace find the cancel pending
+    s = next_seq;
+    send(message(MSG_CANCEL, 'hA, 0, 0, 0), 10600);
+    expect_report(order_fields(RPT_REJECT, RSN_CANCEL_PENDING, 0, s, 10600, 'hA, 0, 0, 0, 0), 1'b1);
+    s = next_seq;
+    send(message(MSG_REPLACE, 'hA, 0, 100, 5), 10700);
+    expect_report(order_fields(RPT_REJECT, RSN_CANCEL_PENDING, 0, s, 10700, 'hA, 100, 5, 0, 0),
+                  1'b1);
+
+    // B rests behind A, an early replace of B is rejected in defer mode too
+    s = next_seq;
+    send(message(MSG_NEW, 'hB, 0, 100, 5), 11000);
+    expect_new(s, 11000, 'hB, 0, 100, 5, 15, 2);
+    s = next_seq;
+    send(message(MSG_REPLACE, 'hB, 0, 100, 4), 11100);
+    expect_report(order_fields(RPT_REJECT, RSN_MRT, 0, s, 11100, 'hB, 100, 4, 0, 0), 1'b1);
+
+    // a time event at the start of bucket 12 fires A's cancel ahead of itself
+    time_event(12 * 1024);
+    expect_report(order_fields(
+                  RPT_CANCELLED, RSN_DEFERRED, 0, s_cancel_a, 12 * 1024, 'hA, 100, 10, 0, 0), 1'b0);
+    expect_level(0, s_cancel_a, 100, 5, 1, 1'b1);
+
+    // C's deferred cancel (due in bucket 15) finds C filled
+    s = next_seq;
+    send(message(MSG_NEW, 'hC, 1, 200, 3), 13000);
+    expect_new(s, 13000, 'hC, 1, 200, 3, 3, 1);
+    s_cancel_c = next_seq;
+    send(message(MSG_CANCEL, 'hC, 1, 0, 0), 13100);
+    expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 1, s_cancel_c, 13100, 'hC, 200, 3, 0, 0),
+                  1'b1);
+    s = next_seq;
+    send(message(MSG_NEW, 'hD, 0, 200, 3), 13200);
+    expect_report(order_fields(RPT_ACK_NEW, RSN_NONE, 0, s, 13200, 'hD, 200, 3, 3, 0), 1'b0);
+    r = order_fields(RPT_FILL, RSN_NONE, 0, s, 13200, 'hD, 200, 3, 0, 3);
+    r.match_id = 1;
+    expect_report(r, 1'b0);
+    r = order_fields(RPT_FILL, RSN_NONE, 1, s, 13200, 'hC, 200, 3, 0, 3);
+    r.match_id = 1;
+    expect_report(r, 1'b0);
+    begin
+      book_out_t item;
+      item              = '0;
+      item.is_md        = 1'b1;
+      item.md.mtype     = MD_TRADE;
+      item.md.side      = 1'b0;
+      item.md.event_seq = s;
+      item.md.price     = 200;
+      item.md.qty       = 3;
+      item.md.count     = 1;
+      want.push_back(item);
+    end
+    expect_level(1, s, 200, 0, 0, 1'b1);
+
+    // F (due 16) is deferred after E (due 17), and fires first
+    s = next_seq;
+    send(message(MSG_NEW, 'hF, 0, 102, 2), 14500);
+    expect_new(s, 14500, 'hF, 0, 102, 2, 2, 1);
+    s = next_seq;
+    send(message(MSG_NEW, 'hE, 0, 101, 1), 15000);
+    expect_new(s, 15000, 'hE, 0, 101, 1, 1, 1);
+    s_cancel_e = next_seq;
+    send(message(MSG_CANCEL, 'hE, 0, 0, 0), 15100);
+    expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 0, s_cancel_e, 15100, 'hE, 101, 1, 0, 0),
+                  1'b1);
+    s_cancel_f = next_seq;
+    send(message(MSG_CANCEL, 'hF, 0, 0, 0), 15200);
+    expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 0, s_cancel_f, 15200, 'hF, 102, 2, 0, 0),
+                  1'b1);
+
+    // one cancel of B at bucket 19 makes buckets 15, 16 and 17 due first
+    s = next_seq;
+    send(message(MSG_CANCEL, 'hB, 0, 0, 0), 20000);
+    r           = '0;
+    r.rtype     = RPT_DEFER_LATE;
+    r.side      = 2'd1;
+    r.lane      = lane_t'(1);
+    r.session   = session_t'(1);
+    r.event_seq = s_cancel_c;
+    r.ts        = 15 * 1024;
+    r.coid      = 'hC;
+    expect_report(r, 1'b1);
+    expect_report(order_fields(
+                  RPT_CANCELLED, RSN_DEFERRED, 0, s_cancel_f, 16 * 1024, 'hF, 102, 2, 0, 0), 1'b0);
+    expect_level(0, s_cancel_f, 102, 0, 0, 1'b1);
+    expect_report(order_fields(
+                  RPT_CANCELLED, RSN_DEFERRED, 0, s_cancel_e, 17 * 1024, 'hE, 101, 1, 0, 0), 1'b0);
+    expect_level(0, s_cancel_e, 101, 0, 0, 1'b1);
+    expect_report(order_fields(RPT_ACK_CANCEL, RSN_NONE, 0, s, 20000, 'hB, 100, 5, 0, 0), 1'b0);
+    expect_level(0, s, 100, 0, 0, 1'b1);
+
+    settle();
+    check_all("defer");
+    if (deferred_count != 4 || fired_count != 3 || late_count != 1) begin
+      errors++;
+      $error("counts deferred %0d fired %0d late %0d, want 4, 3 and 1", deferred_count,
+             fired_count, late_count);
+    end
+    if (wheel_status.count != '0 || wheel_status.high_water != wheel_count_t'(3)) begin
+      errors++;
+      $error("wheel count %0d high water %0d, want 0 and 3", wheel_status.count,
+             wheel_status.high_water);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    next_seq       = 1;
+    errors         = 0;
+    deferred_count = 0;
+    fired_count    = 0;
+    late_count     = 0;
+    ev_valid       = 1'b0;
+    ev             = '0;
+    shadow_wr      = '0;
+    out_ready      = 1'b1;
+    rst_n          = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (sweep_done);
+    repeat (5) @(posedge clk);
+    fork
+      run_defer();
+      begin
+        repeat (200000) @(posedge clk);
+        errors++;
+        $error("watchdog");
+      end
+    join_any
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+      $fatal(1, "test failed");
+    end
+    $finish;
+  end
+
+endmodule

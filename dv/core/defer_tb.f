@@ -1,0 +1,2 @@
+-f rtl/amp_full.f
+dv/core/amp_defer_tb.sv

@@ -1,0 +1,280 @@
+// Cancels by handle: the wheel drain ahead of a later bucket, walks and their closing event.
+module amp_core_hc
+  import amp_pkg::*;
+  import amp_core_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input bucket_shift_t bucket_shift,
+
+    // event held at issue
+    input  logic    held_valid,
+    input  bucket_t held_bucket,
+    output logic    hold,
+
+    // events for the issue stage
+    output logic     inject_valid,
+    output book_ev_t inject_event,
+    input  logic     inject_take,
+
+    // book stages
+    input logic defer_in_flight,  // an older event may still push into the wheel
+    input logic stages_empty,
+
+    // wheel
+    output logic         adv_valid,
+    output bucket_t      adv_bucket,
+    input  logic         adv_done,
+    input  logic         adv_busy,
+    input  logic         wheel_empty,
+    input  logic         fire_valid,
+    output logic         fire_ready,
+    input  wheel_entry_t fire_entry,
+    input  bucket_t      fire_due_bucket,
+
+    // live settings of a firing's instrument
+    output logic       cfg_rd_en,
+    output instr_t     cfg_rd_instrument,
+    input  event_cfg_t cfg_rd_data,
+
+    // walks
+    input  logic        walk_start,
+    input  walk_cmd_t   walk_start_cmd,
+    input  vevent_t     walk_start_vev,
+    input  walk_count_e walk_count,
+    output logic        walk_active,
+    output logic        cmd_valid,
+    input  logic        cmd_ready,
+    output walk_cmd_t   cmd,
+    input  logic        hc_valid,
+    output logic        hc_ready,
+    input  hcancel_t    hc,
+    input  logic        walk_done,
+
+    output logic count_mass_cancel
+);
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_COMMAND,  // command waits for the walker
+    WALK_RUN,
+    WALK_CLOSE     // closing event waits for its issue slot
+  } walk_state_e;
+
+  // ---------------------------------------------------------------------------
+  // ENGINE BUCKET
+  // ---------------------------------------------------------------------------
+  // The wheel is empty whenever the shift changes, so the bucket restarts at 0
+  // and the next event moves it to its own bucket in the new unit.
+  bucket_t       now_q;
+  bucket_shift_t shift_q;
+  logic          later;
+  logic          draining_q;
+  walk_state_e   walk_q;
+
+  assign later      = held_valid && held_bucket > now_q;
+  assign adv_valid  = later && !draining_q && walk_q == WALK_IDLE && !defer_in_flight && !adv_busy;
+  assign adv_bucket = held_bucket;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q      <= '0;
+      shift_q    <= '0;
+      draining_q <= 1'b0;
+    end else begin
+      shift_q <= bucket_shift;
+      if (shift_q != bucket_shift) begin
+        now_q <= '0;
+      end else if (adv_valid) begin
+        now_q <= held_bucket;
+      end
+      if (adv_valid && !wheel_empty) begin
+        draining_q <= 1'b1;
+      end else if (adv_done) begin
+        draining_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIRINGS
+  // ---------------------------------------------------------------------------
+  // The instrument's live settings are read as a firing is taken, and arrive
+  // with it in the holding register a cycle later.
+  logic         fire_held_q;
+  wheel_entry_t fire_q;
+  ts_t          fire_ts_q;
+  logic         fire_take;
+  logic         fire_inject;
+
+  assign fire_inject = fire_held_q && walk_q == WALK_IDLE;
+  assign fire_ready  = draining_q && (!fire_held_q || (fire_inject && inject_take));
+  assign fire_take   = fire_valid && fire_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_held_q <= 1'b0;
+    end else if (fire_take) begin
+      fire_held_q <= 1'b1;
+    end else if (fire_inject && inject_take) begin
+      fire_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire_take) begin
+      fire_q    <= fire_entry;
+      fire_ts_q <= fire_due_bucket << bucket_shift;
+    end
+  end
+
+  assign cfg_rd_en         = fire_take;
+  assign cfg_rd_instrument = fire_entry.instrument;
+
+  book_ev_t fire_event;
+
+  always_comb begin
+    fire_event                       = '0;
+    fire_event.op                    = OP_HCANCEL;
+    fire_event.hc_kind               = HC_FIRE;
+    fire_event.hc_entry_seq          = fire_q.entry_seq;
+    fire_event.hc_reason             = RSN_DEFERRED;
+    fire_event.dir.hit               = 1'b1;
+    fire_event.dir.handle            = fire_q.handle;
+    fire_event.vev.ev.kind           = EV_MESSAGE;
+    fire_event.vev.ev.seq            = fire_q.cancel_seq;
+    fire_event.vev.ev.ts             = fire_ts_q;
+    fire_event.vev.ev.lane           = fire_q.lane;
+    fire_event.vev.ev.msg.kind       = MSG_CANCEL;
+    fire_event.vev.ev.msg.side       = side_scope_e'({1'b0, fire_q.side});
+    fire_event.vev.ev.msg.instrument = instrument_field(fire_q.instrument);
+    fire_event.vev.ev.msg.session    = fire_q.session;
+    fire_event.vev.ev.msg.coid       = fire_q.coid;
+    fire_event.vev.cfg               = cfg_rd_data;
+    fire_event.vev.instrument        = fire_q.instrument;
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALKS
+  // ---------------------------------------------------------------------------
+  walk_cmd_t    cmd_q;
+  vevent_t      walk_vev_q;
+  walk_counts_t counts_q;
+  logic         done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= WALK_IDLE;
+      done_q <= 1'b0;
+    end else begin
+      unique case (walk_q)
+        WALK_IDLE: begin
+          done_q <= 1'b0;
+          if (walk_start) begin
+            walk_q <= WALK_COMMAND;
+          end
+        end
+        WALK_COMMAND: begin
+          if (cmd_ready) begin
+            walk_q <= WALK_RUN;
+          end
+        end
+        WALK_RUN: begin
+          if (walk_done) begin
+            done_q <= 1'b1;
+          end
+          if (done_q && !hc_valid && stages_empty) begin
+            walk_q <= WALK_CLOSE;
+          end
+        end
+        default: begin
+          if (inject_take) begin
+            walk_q <= WALK_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      cmd_q      <= walk_start_cmd;
+      walk_vev_q <= walk_start_vev;
+    end
+  end
+
+  // outcome counts of the walk's orders, as each leaves stage 9
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counts_q <= '0;
+    end else if (walk_start) begin
+      counts_q <= '0;
+    end else begin
+      unique case (walk_count)
+        WALK_COUNT_CANCELLED: counts_q.cancelled <= counts_q.cancelled + 1'b1;
+        WALK_COUNT_DEFERRED:  counts_q.deferred <= counts_q.deferred + 1'b1;
+        WALK_COUNT_KEPT:      counts_q.kept <= counts_q.kept + 1'b1;
+        WALK_COUNT_SKIPPED:   counts_q.skipped <= counts_q.skipped + 1'b1;
+        default:              counts_q <= counts_q;
+      endcase
+    end
+  end
+
+  assign walk_active = walk_q != WALK_IDLE;
+  assign cmd_valid   = walk_q == WALK_COMMAND;
+  assign cmd         = cmd_q;
+
+  book_ev_t walk_event;
+  book_ev_t close_event;
+
+  always_comb begin
+    walk_event                       = '0;
+    walk_event.op                    = OP_HCANCEL;
+    walk_event.hc_kind               = hc.kind;
+    walk_event.hc_entry_seq          = hc.entry_seq;
+    walk_event.hc_filter             = hc.session_filter;
+    walk_event.hc_reason             = hc.reason;
+    walk_event.dir.hit               = 1'b1;
+    walk_event.dir.handle            = hc.handle;
+    walk_event.vev.ev.kind           = EV_MESSAGE;
+    walk_event.vev.ev.seq            = hc.seq;
+    walk_event.vev.ev.ts             = hc.ts;
+    walk_event.vev.ev.lane           = hc.session[GlobalSessionWidth-1:LaneSessionWidth];
+    walk_event.vev.ev.msg.kind       = MSG_CANCEL;
+    walk_event.vev.ev.msg.side       = side_scope_e'({1'b0, hc.side});
+    walk_event.vev.ev.msg.instrument = instrument_field(hc.instrument);
+    walk_event.vev.ev.msg.session    = session_t'(hc.session[LaneSessionWidth-1:0]);
+    walk_event.vev.cfg               = hc.cfg;
+    walk_event.vev.instrument        = hc.instrument;
+  end
+
+  always_comb begin
+    close_event             = '0;
+    close_event.op          = OP_WALK_END;
+    close_event.vev         = walk_vev_q;
+    close_event.walk_kind   = cmd_q.kind;
+    close_event.walk_counts = counts_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ISSUE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    inject_valid = 1'b0;
+    inject_event = fire_event;
+    if (walk_q == WALK_RUN) begin
+      inject_valid = hc_valid;
+      inject_event = walk_event;
+    end else if (walk_q == WALK_CLOSE) begin
+      inject_valid = 1'b1;
+      inject_event = close_event;
+    end else if (walk_q == WALK_IDLE) begin
+      inject_valid = fire_held_q;
+    end
+  end
+
+  assign hc_ready          = walk_q == WALK_RUN && inject_take;
+  assign hold              = later || draining_q || fire_held_q || walk_active;
+  assign count_mass_cancel = walk_q == WALK_CLOSE && inject_take && cmd_q.kind == WALK_MASS;
+
+endmodule
