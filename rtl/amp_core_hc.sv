@@ -18,6 +18,7 @@ module amp_core_hc
     input  logic     inject_take,
 
     // book stages
+    input logic barrier_active,   // an older barrier may still start a walk
     input logic defer_in_flight,  // an older event may still push into the wheel
     input logic stages_empty,
 
@@ -72,8 +73,9 @@ module amp_core_hc
   logic          draining_q;
   walk_state_e   walk_q;
 
-  assign later      = held_valid && held_bucket > now_q;
-  assign adv_valid  = later && !draining_q && walk_q == WALK_IDLE && !defer_in_flight && !adv_busy;
+  assign later = held_valid && held_bucket > now_q;
+  assign adv_valid  = later && !draining_q && walk_q == WALK_IDLE && !barrier_active &&
+                      !defer_in_flight && !adv_busy;
   assign adv_bucket = held_bucket;
 
   always_ff @(posedge clk or negedge rst_n) begin

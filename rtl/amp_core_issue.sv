@@ -13,12 +13,13 @@ module amp_core_issue
     input  bucket_shift_t bucket_shift,
 
     // cancels by handle and walk ends, ahead of the held event
-    input  logic     inject_valid,
-    input  book_ev_t inject_event,
-    output logic     inject_take,
-    input  logic     hold,          // a drain or walk runs, the held event waits
-    output logic     held_valid,
-    output bucket_t  held_bucket,
+    input  logic           inject_valid,
+    input  book_ev_t       inject_event,
+    output logic           inject_take,
+    input  logic           hold,          // a drain or walk runs, the held event waits
+    output logic           held_valid,
+    output bucket_t        held_bucket,
+    output logic     [1:0] phase,         // issue slots end in phase 3
 
     // best prices, still while the instrument has no event in flight
     input best_t                      best_bid [NumInstruments],
@@ -280,8 +281,9 @@ module amp_core_issue
     end
   end
 
-  assign held_valid  = held_valid_q;
-  assign held_bucket = held_bucket_q;
+  assign phase          = phase_q;
+  assign held_valid     = held_valid_q;
+  assign held_bucket    = held_bucket_q;
 
   assign issue_valid    = fire;
   assign barrier_active = barrier_q;

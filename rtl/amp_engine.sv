@@ -85,7 +85,14 @@ module amp_engine
   gsession_t                               core_store_open_rd_session;
   logic                                    store_core_open_rd_data;
   session_link_t                           store_core_snext_rd_data;
+  logic                                    core_store_snext_rd_en;
+  handle_t                                 core_store_snext_rd_addr;
+  logic                                    core_store_stab_rd_en;
+  gsession_t                               core_store_stab_rd_session;
+  logic                                    core_store_lane_rd_en;
+  lane_word_addr_t                         core_store_lane_rd_addr;
   session_entry_t                          store_core_stab_rd_data;
+  lane_word_rd_t                           store_core_lane_rd_data;
   logic                                    store_sweep_done;
 
   logic                                    core_ladder_ptr_en;
@@ -191,6 +198,15 @@ module amp_engine
       .open_rd_en       (core_store_open_rd_en),
       .open_rd_session  (core_store_open_rd_session),
       .open_rd_data     (store_core_open_rd_data),
+      .stab_rd_en       (core_store_stab_rd_en),
+      .stab_rd_session  (core_store_stab_rd_session),
+      .stab_rd_data     (store_core_stab_rd_data),
+      .snext_rd_en      (core_store_snext_rd_en),
+      .snext_rd_addr    (core_store_snext_rd_addr),
+      .snext_rd_data    (store_core_snext_rd_data),
+      .lane_rd_en       (core_store_lane_rd_en),
+      .lane_rd_addr     (core_store_lane_rd_addr),
+      .lane_rd_data     (store_core_lane_rd_data),
       .ptr_en           (core_ladder_ptr_en),
       .ptr_we           (core_ladder_ptr_we),
       .ptr_addr         (core_ladder_ptr_addr),
@@ -280,12 +296,15 @@ module amp_engine
       .open_rd_en     (core_store_open_rd_en),
       .open_rd_session(core_store_open_rd_session),
       .open_rd_data   (store_core_open_rd_data),
-      .snext_rd_en    (1'b0),
-      .snext_rd_addr  ('0),
+      .snext_rd_en    (core_store_snext_rd_en),
+      .snext_rd_addr  (core_store_snext_rd_addr),
       .snext_rd_data  (store_core_snext_rd_data),
-      .stab_rd_en     (1'b0),
-      .stab_rd_session('0),
+      .stab_rd_en     (core_store_stab_rd_en),
+      .stab_rd_session(core_store_stab_rd_session),
       .stab_rd_data   (store_core_stab_rd_data),
+      .lane_rd_en     (core_store_lane_rd_en),
+      .lane_rd_addr   (core_store_lane_rd_addr),
+      .lane_rd_data   (store_core_lane_rd_data),
       .live_orders    (live_orders)
   );
 
@@ -323,8 +342,5 @@ module amp_engine
 
   assign sweep_done = dir_sweep_done && store_sweep_done;
 
-  logic unused_ok;
-
-  assign unused_ok = &{1'b0, store_core_snext_rd_data, store_core_stab_rd_data};
 
 endmodule

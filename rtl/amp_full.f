@@ -52,6 +52,8 @@ rtl/amp_core_fill.sv
 rtl/amp_core_report.sv
 rtl/amp_core_queues.sv
 rtl/amp_core_hc.sv
+rtl/amp_core_walk.sv
+rtl/amp_core_walk_sva.sv
 rtl/amp_match_core.sv
 rtl/amp_match_core_sva.sv
 rtl/amp_engine.sv

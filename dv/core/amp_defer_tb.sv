@@ -67,6 +67,7 @@ module amp_defer_tb;
   int        deferred_count;
   int        fired_count;
   int        late_count;
+  int        mass_count;
 
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) got.push_back(out);
@@ -74,6 +75,7 @@ module amp_defer_tb;
       deferred_count += int'(count.deferred);
       fired_count += int'(count.fired);
       late_count += int'(count.fire_late);
+      mass_count += int'(count.mass_cancel);
     end
   end
 
@@ -136,7 +138,8 @@ module amp_defer_tb;
     ev_valid = 1'b0;
   endtask
 
-  function automatic event_t message(msg_type_e kind, coid_t coid, int side, int price, int qty);
+  function automatic event_t message(msg_type_e kind, coid_t coid, int side, int price, int qty,
+                                     int session = 1);
     event_t e;
     e                = '0;
     e.kind           = EV_MESSAGE;
@@ -144,7 +147,7 @@ module amp_defer_tb;
     e.msg.kind       = kind;
     e.msg.order_type = ORD_LIMIT;
     e.msg.side       = side_scope_e'(side);
-    e.msg.session    = session_t'(1);
+    e.msg.session    = session_t'(session);
     e.msg.account    = account_t'(7);
     e.msg.coid       = coid;
     e.msg.price      = price_t'(price);
@@ -152,14 +155,17 @@ module amp_defer_tb;
     return e;
   endfunction
 
-  task automatic admin(admin_op_e op, trading_state_e state, ts_t ts);
+  task automatic admin(admin_op_e op, trading_state_e state, ts_t ts, int session = 1,
+                       logic flag = 1'b0);
     event_t e;
     e               = '0;
     e.kind          = EV_ADMIN;
     e.admin.op      = op;
     e.admin.state   = state;
     e.admin.lane    = 3'd1;
-    e.admin.session = session_t'(1);
+    e.admin.session = session_t'(session);
+    e.admin.cancel  = flag;
+    e.admin.purge   = flag;
     send(e, ts);
   endtask
 
@@ -191,7 +197,7 @@ module amp_defer_tb;
   // ---------------------------------------------------------------------------
   function automatic report_t order_fields(report_type_e rtype, reason_e reason, int side,
                                            seq_t seq, ts_t ts, coid_t coid, int price, int qty,
-                                           int leaves, int filled);
+                                           int leaves, int filled, int session = 1);
     report_t r;
     r            = '0;
     r.rtype      = rtype;
@@ -199,7 +205,7 @@ module amp_defer_tb;
     r.side       = 2'(side);
     r.order_type = ORD_LIMIT;
     r.lane       = lane_t'(1);
-    r.session    = session_t'(1);
+    r.session    = session_t'(session);
     r.event_seq  = seq;
     r.ts         = ts;
     r.coid       = coid;
@@ -233,10 +239,49 @@ module amp_defer_tb;
   endtask
 
   task automatic expect_new(seq_t seq, ts_t ts, coid_t coid, int side, int price, int qty,
-                            int level_qty, int orders);
-    expect_report(order_fields(RPT_ACK_NEW, RSN_NONE, side, seq, ts, coid, price, qty, qty, 0),
-                  1'b0);
+                            int level_qty, int orders, int session = 1);
+    expect_report(order_fields(
+                  RPT_ACK_NEW, RSN_NONE, side, seq, ts, coid, price, qty, qty, 0, session), 1'b0);
     expect_level(side, seq, price, level_qty, orders, 1'b1);
+  endtask
+
+  // new order that rests alone at its level
+  task automatic add(coid_t coid, int side, int price, int qty, ts_t ts, int session = 1);
+    seq_t s;
+    s = next_seq;
+    send(message(MSG_NEW, coid, side, price, qty, session), ts);
+    expect_new(s, ts, coid, side, price, qty, qty, 1, session);
+  endtask
+
+  // cancel of a resting order by handle, and the level it leaves
+  task automatic expect_gone(reason_e reason, int side, seq_t seq, ts_t ts, coid_t coid, int price,
+                             int qty, int level_qty, int orders, int session = 1);
+    expect_report(order_fields(RPT_CANCELLED, reason, side, seq, ts, coid, price, qty, 0, 0, session
+                  ), 1'b0);
+    expect_level(side, seq, price, level_qty, orders, 1'b1);
+  endtask
+
+  task automatic expect_admin(admin_op_e op, seq_t seq, ts_t ts, int session, logic last);
+    report_t r;
+    r           = '0;
+    r.rtype     = RPT_ADMIN;
+    r.lane      = lane_t'(1);
+    r.session   = session_t'(session);
+    r.event_seq = seq;
+    r.ts        = ts;
+    r.aux       = {8'(CMT_OK), 4'b0000, op, 16'h0000};
+    expect_report(r, last);
+  endtask
+
+  task automatic expect_state(trading_state_e state, seq_t seq);
+    book_out_t item;
+    item              = '0;
+    item.is_md        = 1'b1;
+    item.last         = 1'b1;
+    item.md.mtype     = MD_STATE;
+    item.md.state     = state;
+    item.md.event_seq = seq;
+    want.push_back(item);
   endtask
 
   task automatic check_all(string name);
@@ -252,6 +297,7 @@ module amp_defer_tb;
       end
     end
     $display("%s: %0d items checked", name, want.size());
+    if (errors != 0) foreach (got[n]) $display("%s got %0d: %s", name, n, show(got[n]));
     got.delete();
     want.delete();
   endtask
@@ -261,10 +307,7 @@ module amp_defer_tb;
   // ---------------------------------------------------------------------------
   // Dwell 1,500 ns and 1,024 ns buckets: an order entered at t is due in
   // bucket ceil((t + 1500) / 1024).
-  task automatic run_defer();
-    seq_t s_cancel_a, s_cancel_c, s_cancel_e, s_cancel_f, s;
-    report_t r;
-
+  task automatic setup();
     shadow_write(0, 1);  // tick
     shadow_write(1, 1);  // lot
     shadow_write(2, 0);  // band low
@@ -276,8 +319,14 @@ module amp_defer_tb;
     admin(ADM_COMMIT, TS_HALTED, 1000);
     admin(ADM_STATE, TS_CONTINUOUS, 1000);
     admin(ADM_SESSION_UP, TS_HALTED, 1000);
+    admin(ADM_SESSION_UP, TS_HALTED, 1000, 2);
     settle();
     got.delete();
+  endtask
+
+  task automatic run_defer();
+    seq_t s_cancel_a, s_cancel_c, s_cancel_e, s_cancel_f, s;
+    report_t r;
 
     // A rests, its early cancel is deferred to bucket 12
     s = next_seq;
@@ -393,7 +442,105 @@ module amp_defer_tb;
     end
   endtask
 
+  // A mass cancel cancels, skips and defers, a session down, a purge and a
+  // lane-down event cancel whatever MRT says.
+  task automatic run_walk();
+    seq_t s_cancel_d, s_mass, s;
+    report_t r;
+
+    add('hA, 0, 100, 10, 10000);
+    s = next_seq;
+    send(message(MSG_NEW, 'hB, 0, 100, 5, 2), 10100);
+    expect_new(s, 10100, 'hB, 0, 100, 5, 15, 2, 2);
+    add('hC, 1, 300, 4, 10200);
+    add('hD, 0, 101, 2, 13000);
+    s_cancel_d = next_seq;
+    send(message(MSG_CANCEL, 'hD, 0, 0, 0), 13100);
+    expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 0, s_cancel_d, 13100, 'hD, 101, 2, 0, 0),
+                  1'b1);
+    add('hE, 0, 102, 1, 13200);
+
+    // session 1 in entry order: A and C cancelled, D skipped, E deferred to bucket 15
+    s_mass = next_seq;
+    begin
+      event_t e;
+      e                = message(MSG_MASS_CANCEL, 0, SIDE_BOTH, 0, 0);
+      e.msg.instrument = InstrAll;
+      send(e, 13300);
+    end
+    expect_gone(RSN_MASS_CANCEL, 0, s_mass, 13300, 'hA, 100, 10, 5, 1);
+    expect_gone(RSN_MASS_CANCEL, 1, s_mass, 13300, 'hC, 300, 4, 0, 0);
+    expect_report(order_fields(RPT_DEFERRED, RSN_MASS_CANCEL, 0, s_mass, 13300, 'hE, 102, 1, 0, 0),
+                  1'b1);
+    r            = '0;
+    r.rtype      = RPT_MASS_SUMMARY;
+    r.reason     = RSN_MASS_CANCEL;
+    r.side       = 2'(SIDE_BOTH);
+    r.instrument = InstrAll;
+    r.lane       = lane_t'(1);
+    r.session    = session_t'(1);
+    r.event_seq  = s_mass;
+    r.ts         = 13300;
+    r.aux        = 2;
+    r.qty        = 1;
+    r.filled     = 1;
+    expect_report(r, 1'b1);
+
+    // bucket 15 fires D's and E's cancels ahead of the session down, which then cancels B
+    s = next_seq;
+    admin(ADM_SESSION_DOWN, TS_HALTED, 16000, 2, 1'b1);
+    expect_gone(RSN_DEFERRED, 0, s_cancel_d, 15 * 1024, 'hD, 101, 2, 0, 0);
+    expect_gone(RSN_DEFERRED, 0, s_mass, 15 * 1024, 'hE, 102, 1, 0, 0);
+    expect_admin(ADM_SESSION_DOWN, s, 16000, 2, 1'b1);
+    expect_gone(RSN_DISCONNECT, 0, s, 16000, 'hB, 100, 5, 0, 0, 2);
+
+    // purge: bids from the best down, then asks from the best up
+    add('hF, 1, 200, 3, 16100);
+    add('h10, 1, 201, 1, 16200);
+    add('h11, 0, 50, 2, 16300);
+    s = next_seq;
+    admin(ADM_STATE, TS_HALTED, 16400, 1, 1'b1);
+    expect_admin(ADM_STATE, s, 16400, 1, 1'b0);
+    expect_state(TS_HALTED, s);
+    expect_gone(RSN_PURGE, 0, s, 16400, 'h11, 50, 2, 0, 0);
+    expect_gone(RSN_PURGE, 1, s, 16400, 'hF, 200, 3, 0, 0);
+    expect_gone(RSN_PURGE, 1, s, 16400, 'h10, 201, 1, 0, 0);
+    s = next_seq;
+    admin(ADM_STATE, TS_CONTINUOUS, 16500);
+    expect_admin(ADM_STATE, s, 16500, 1, 1'b0);
+    expect_state(TS_CONTINUOUS, s);
+
+    // lane down
+    add('h12, 0, 60, 1, 16600);
+    s = next_seq;
+    begin
+      event_t e;
+      e      = '0;
+      e.kind = EV_LANE_DOWN;
+      e.lane = lane_t'(1);
+      send(e, 16700);
+    end
+    expect_gone(RSN_DISCONNECT, 0, s, 16700, 'h12, 60, 1, 0, 0);
+    r           = '0;
+    r.rtype     = RPT_MASS_SUMMARY;
+    r.reason    = RSN_DISCONNECT;
+    r.lane      = lane_t'(1);
+    r.event_seq = s;
+    r.ts        = 16700;
+    r.aux       = 1;
+    expect_report(r, 1'b1);
+
+    settle();
+    check_all("walk");
+    if (mass_count != 1) begin
+      errors++;
+      $error("%0d mass cancel walks counted, want 1", mass_count);
+    end
+  endtask
+
+
   initial begin
+    string test_name;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -402,6 +549,7 @@ module amp_defer_tb;
     deferred_count = 0;
     fired_count    = 0;
     late_count     = 0;
+    mass_count     = 0;
     ev_valid       = 1'b0;
     ev             = '0;
     shadow_wr      = '0;
@@ -411,8 +559,11 @@ module amp_defer_tb;
     rst_n <= 1'b1;
     wait (sweep_done);
     repeat (5) @(posedge clk);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "defer";
+    setup();
     fork
-      run_defer();
+      if (test_name == "walk") run_walk();
+      else run_defer();
       begin
         repeat (200000) @(posedge clk);
         errors++;

@@ -76,4 +76,9 @@ core_cross_after_ARGS := +seed=1 +test=cross_after
 TESTS += core_defer
 core_defer_TOP  := amp_defer_tb
 core_defer_F    := dv/core/defer_tb.f
-core_defer_ARGS := +seed=1
+core_defer_ARGS := +seed=1 +test=defer
+
+TESTS += core_walk
+core_walk_TOP  := amp_defer_tb
+core_walk_F    := dv/core/defer_tb.f
+core_walk_ARGS := +seed=2 +test=walk
