@@ -180,9 +180,9 @@ package amp_core_pkg;
 
   // crossing order handed to the fill loop
   typedef struct packed {
-    logic        dry;          // FOK pass that writes nothing
-    logic        ends_event;   // no item follows the fill loop's own
-    logic        side;         // aggressor side
+    logic        dry;              // FOK pass that writes nothing
+    logic        ends_event;       // no item follows the fill loop's own
+    logic        side;             // aggressor side
     instr_t      instrument;
     level_t      start_level;
     level_t      limit_level;
@@ -196,10 +196,16 @@ package amp_core_pkg;
     ts_t         ts;
     price_t      band_low;
     price_t      tick;
+    account_t    account;          // message account, or the stored one for a replace
+    stp_mode_e   stp_mode;
+    mrt_mode_e   mrt_mode;
+    ts_t         entry_limit;      // latest eligible entry time
+    logic        limit_underflow;
   } fill_start_t;
 
   typedef struct packed {
-    logic killed;  // FOK pass found too little
+    logic killed;   // FOK pass found too little
+    logic stopped;  // self-trade prevention cancelled the remainder
     qty_t leaves;
     qty_t filled;
   } fill_result_t;
@@ -403,9 +409,12 @@ package amp_core_pkg;
         report        = message_report(e.vev, RPT_CANCELLED, u.cancel_reason);
         report.qty    = e.leaves;
         report.filled = e.filled;
+        if (e.op == OP_REPLACE) begin
+          report.order_type = e.rec.order_type;
+        end
         if (e.op == OP_HCANCEL) begin
           report = order_report(e, RPT_CANCELLED, u.cancel_reason);
-        end else if (e.op == OP_REPLACE) begin
+        end else if (u.cancel_reason == RSN_REPLACE_FILLED) begin
           report = removal_report(e, RPT_CANCELLED, u.cancel_reason);
         end
         result = report_item(report, last);

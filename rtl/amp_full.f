@@ -48,6 +48,7 @@ rtl/amp_mrt_wheel_sva.sv
 rtl/amp_core_issue.sv
 rtl/amp_core_stage_lookup.sv
 rtl/amp_core_stage_update.sv
+rtl/amp_core_stp.sv
 rtl/amp_core_fill.sv
 rtl/amp_core_report.sv
 rtl/amp_core_queues.sv

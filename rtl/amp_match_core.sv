@@ -283,6 +283,7 @@ module amp_match_core
   logic                                                       fill_item_valid;
   book_out_t                                                  fill_item;
   logic                                                       count_fill;
+  logic                                                       count_stp_cancel;
 
   // queues
   logic              [                     5:0]               out_room;
@@ -720,7 +721,8 @@ module amp_match_core
       .occ_room         (occ_room),
       .item_valid       (fill_item_valid),
       .item             (fill_item),
-      .count_fill       (count_fill)
+      .count_fill       (count_fill),
+      .count_stp_cancel (count_stp_cancel)
   );
 
   // ---------------------------------------------------------------------------
@@ -874,6 +876,7 @@ module amp_match_core
       count.deferred    <= count_deferred;
       count.fired       <= count_fired;
       count.fire_late   <= count_fire_late;
+      count.stp_cancel  <= count_stp_cancel;
     end
   end
 

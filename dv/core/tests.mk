@@ -82,3 +82,13 @@ TESTS += core_walk
 core_walk_TOP  := amp_defer_tb
 core_walk_F    := dv/core/defer_tb.f
 core_walk_ARGS := +seed=2 +test=walk
+
+TESTS += core_stp
+core_stp_TOP  := amp_engine_tb
+core_stp_F    := dv/core/core_tb.f
+core_stp_ARGS := +seed=1 +test=stp
+
+TESTS += core_stp_rate
+core_stp_rate_TOP  := amp_engine_tb
+core_stp_rate_F    := dv/core/core_tb.f
+core_stp_rate_ARGS := +seed=1 +test=stp_rate
