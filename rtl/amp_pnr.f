@@ -58,6 +58,7 @@ rtl/amp_core_walk.sv
 rtl/amp_core_walk_sva.sv
 rtl/amp_match_core.sv
 rtl/amp_match_core_sva.sv
+rtl/amp_core_hc_sva.sv
 rtl/amp_engine.sv
 rtl/amp_publisher_seq.sv
 rtl/amp_publisher_beats.sv

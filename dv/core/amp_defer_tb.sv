@@ -442,6 +442,88 @@ module amp_defer_tb;
     end
   endtask
 
+  // Twelve deferred cancels of one level fire in one drain, and a mass cancel
+  // walks the same kind of level. Firings must take one issue slot each.
+  longint cycle;
+  longint take_cycles[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && dut.u_match_core.inject_take &&
+        dut.u_match_core.inject_event.op == amp_core_pkg::OP_HCANCEL) begin
+      take_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic check_spacing(string name, int most);
+    int widest;
+    widest = 0;
+    for (int n = 1; n < take_cycles.size(); n++) begin
+      if (take_cycles[n] - take_cycles[n-1] > widest)
+        widest = int'(take_cycles[n] - take_cycles[n-1]);
+    end
+    $display("%s: %0d cancels by handle, at most %0d cycles apart", name, take_cycles.size(),
+             widest);
+    if (widest > most) begin
+      errors++;
+      $error("%s: cancels by handle %0d cycles apart, want at most %0d", name, widest, most);
+    end
+    take_cycles.delete();
+  endtask
+
+  task automatic run_stream();
+    localparam int Orders = 12;
+    seq_t cancel_seq[Orders];
+    seq_t s;
+    int total;
+    report_t r;
+
+    total = 0;
+    for (int k = 0; k < Orders; k++) begin
+      s = next_seq;
+      total += k + 1;
+      send(message(MSG_NEW, 'h100 + k, 0, 150, k + 1), 30000 + k * 10);
+      expect_new(s, 30000 + k * 10, 'h100 + k, 0, 150, k + 1, total, k + 1);
+    end
+    for (int k = 0; k < Orders; k++) begin
+      cancel_seq[k] = next_seq;
+      send(message(MSG_CANCEL, 'h100 + k, 0, 0, 0), 30200 + k * 10);
+      expect_report(
+          order_fields(
+          RPT_DEFERRED, RSN_NONE, 0, cancel_seq[k], 30200 + k * 10, 'h100 + k, 150, k + 1, 0, 0),
+          1'b1);
+    end
+    settle();
+    take_cycles.delete();
+    time_event(31 * 1024);
+    for (int k = 0; k < Orders; k++) begin
+      total -= k + 1;
+      expect_gone(RSN_DEFERRED, 0, cancel_seq[k], 31 * 1024, 'h100 + k, 150, k + 1, total,
+                  Orders - 1 - k);
+    end
+    settle();
+    check_spacing("drain", 4);
+
+    for (int k = 0; k < Orders; k++) begin
+      s = next_seq;
+      send(message(MSG_NEW, 'h200 + k, 0, 160, 1), 33000 + k * 10);
+      expect_new(s, 33000 + k * 10, 'h200 + k, 0, 160, 1, k + 1, k + 1);
+    end
+    settle();
+    take_cycles.delete();
+    s = next_seq;
+    send(message(MSG_MASS_CANCEL, 0, SIDE_BUY, 0, 0), 36000);
+    for (int k = 0; k < Orders; k++) begin
+      expect_gone(RSN_MASS_CANCEL, 0, s, 36000, 'h200 + k, 160, 1, Orders - 1 - k, Orders - 1 - k);
+    end
+    r     = order_fields(RPT_MASS_SUMMARY, RSN_MASS_CANCEL, 0, s, 36000, 0, 0, 0, 0, 0);
+    r.aux = Orders;
+    expect_report(r, 1'b1);
+    settle();
+    check_spacing("walk", 4);
+    check_all("stream");
+  endtask
+
   // A mass cancel cancels, skips and defers, a session down, a purge and a
   // lane-down event cancel whatever MRT says.
   task automatic run_walk();
@@ -563,6 +645,7 @@ module amp_defer_tb;
     setup();
     fork
       if (test_name == "walk") run_walk();
+      else if (test_name == "stream") run_stream();
       else run_defer();
       begin
         repeat (200000) @(posedge clk);

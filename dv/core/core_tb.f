@@ -45,6 +45,7 @@ rtl/amp_core_walk.sv
 rtl/amp_core_walk_sva.sv
 rtl/amp_match_core.sv
 rtl/amp_match_core_sva.sv
+rtl/amp_core_hc_sva.sv
 rtl/amp_engine.sv
 +incdir+dv/core
 dv/core/amp_core_model.sv

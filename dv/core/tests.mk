@@ -92,3 +92,8 @@ TESTS += core_stp_rate
 core_stp_rate_TOP  := amp_engine_tb
 core_stp_rate_F    := dv/core/core_tb.f
 core_stp_rate_ARGS := +seed=1 +test=stp_rate
+
+TESTS += core_hc_stream
+core_hc_stream_TOP  := amp_defer_tb
+core_hc_stream_F    := dv/core/defer_tb.f
+core_hc_stream_ARGS := +seed=3 +test=stream
