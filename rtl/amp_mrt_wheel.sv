@@ -195,7 +195,22 @@ module amp_mrt_wheel
   // ---------------------------------------------------------------------------
   // ADVANCE
   // ---------------------------------------------------------------------------
-  assign adv_take  = adv_valid && adv_state_q == ADV_IDLE;
+  assign adv_take = adv_valid && adv_state_q == ADV_IDLE;
+
+  // The wheel is empty when the shift changes. Engine buckets in the new unit
+  // may lie below now_bucket, so it restarts at 0 like the engine's own copy.
+  bucket_shift_t shift_q;
+  logic          shift_changed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+    end else begin
+      shift_q <= bucket_shift;
+    end
+  end
+
+  assign shift_changed = shift_q != bucket_shift;
   assign base_slot = now_bucket_q[WheelSlotWidth-1:0] + 1'b1;
 
   // A 64-bit carry chain misses 2.5 ns, so the compare looks at the bits
@@ -250,7 +265,10 @@ module amp_mrt_wheel
       pending_q       <= '0;
     end else begin
       adv_done_q <= advance_finish;
-      if (advance_finish && ahead_q) begin
+      if (shift_changed) begin
+        now_bucket_q    <= '0;
+        now_high_next_q <= bucket_high_t'(1);
+      end else if (advance_finish && ahead_q) begin
         now_bucket_q    <= target_q;
         now_high_next_q <= target_high_next;
       end
@@ -492,6 +510,6 @@ module amp_mrt_wheel
   assign full = count_q == wheel_count_t'(WheelEntries);
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, bucket_shift, fire_queue_ready};
+  assign unused_ok = &{1'b0, fire_queue_ready};
 
 endmodule

@@ -108,6 +108,8 @@ module amp_mrt_wheel_sva
       since_push_q <= push_valid ? 1 : (since_push_q < PushSpacing ? since_push_q + 1 : since_push_q);
       if (fire_take) begin
         last_fire_q <= fire_due_bucket;
+      end else if (bucket_shift != bucket_shift_q) begin
+        last_fire_q <= '0;
       end
     end
   end

@@ -156,7 +156,7 @@ module amp_defer_tb;
   endfunction
 
   task automatic admin(admin_op_e op, trading_state_e state, ts_t ts, int session = 1,
-                       logic flag = 1'b0);
+                       logic flag = 1'b0, int shift = 0);
     event_t e;
     e               = '0;
     e.kind          = EV_ADMIN;
@@ -166,6 +166,7 @@ module amp_defer_tb;
     e.admin.session = session_t'(session);
     e.admin.cancel  = flag;
     e.admin.purge   = flag;
+    e.admin.shift   = bucket_shift_t'(shift);
     send(e, ts);
   endtask
 
@@ -521,6 +522,20 @@ module amp_defer_tb;
     expect_report(r, 1'b1);
     settle();
     check_spacing("walk", 4);
+
+    // with 4,096 ns buckets the wheel counts again from the new unit
+    s = next_seq;
+    admin(ADM_BUCKET_SHIFT, TS_HALTED, 40000, 1, 1'b0, 12);
+    expect_admin(ADM_BUCKET_SHIFT, s, 40000, 1, 1'b1);
+    add('h300, 1, 400, 7, 40100);
+    cancel_seq[0] = next_seq;
+    send(message(MSG_CANCEL, 'h300, 1, 0, 0), 40200);
+    expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 1, cancel_seq[0], 40200, 'h300, 400, 7, 0, 0
+                  ), 1'b1);
+    time_event(11 * 4096 - 1);
+    time_event(11 * 4096);
+    expect_gone(RSN_DEFERRED, 1, cancel_seq[0], 11 * 4096, 'h300, 400, 7, 0, 0);
+    settle();
     check_all("stream");
   endtask
 
