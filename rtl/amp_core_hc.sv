@@ -10,6 +10,8 @@ module amp_core_hc
     // event held at issue
     input  logic    held_valid,
     input  bucket_t held_bucket,
+    input  logic    admin_wait,   // admin command waiting in instrument control
+    input  ts_t     admin_ts,
     output logic    hold,
 
     // events for the issue stage
@@ -73,10 +75,34 @@ module amp_core_hc
   logic          draining_q;
   walk_state_e   walk_q;
 
-  assign later = held_valid && held_bucket > now_q;
+  // An admin command that waits for the quiet point takes effect in
+  // instrument control, before it reaches the book stages, so its bucket is
+  // taken from there when no event is held. Its first cycle holds the book
+  // busy until the registered bucket can be compared.
+  logic          admin_seen_q;
+  bucket_t       admin_bucket_q;
+  logic          admin_later;
+  logic          admin_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_seen_q <= 1'b0;
+    end else begin
+      admin_seen_q <= admin_wait;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    admin_bucket_q <= admin_ts >> bucket_shift;
+  end
+
+  assign admin_later = admin_seen_q && admin_wait && !held_valid && admin_bucket_q > now_q;
+  assign admin_pending = admin_wait && (!admin_seen_q || admin_later);
+
+  assign later = (held_valid && held_bucket > now_q) || admin_later;
   assign adv_valid  = later && !draining_q && walk_q == WALK_IDLE && !barrier_active &&
                       !defer_in_flight && !adv_busy;
-  assign adv_bucket = held_bucket;
+  assign adv_bucket = held_valid ? held_bucket : admin_bucket_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,7 +114,7 @@ module amp_core_hc
       if (shift_q != bucket_shift) begin
         now_q <= '0;
       end else if (adv_valid) begin
-        now_q <= held_bucket;
+        now_q <= adv_bucket;
       end
       if (adv_valid && !wheel_empty) begin
         draining_q <= 1'b1;
@@ -276,7 +302,7 @@ module amp_core_hc
   end
 
   assign hc_ready          = walk_q == WALK_RUN && inject_take;
-  assign hold              = later || draining_q || fire_held_q || walk_active;
+  assign hold              = later || admin_pending || draining_q || fire_held_q || walk_active;
   assign count_mass_cancel = walk_q == WALK_CLOSE && inject_take && cmd_q.kind == WALK_MASS;
 
 endmodule

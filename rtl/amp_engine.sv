@@ -40,6 +40,8 @@ module amp_engine
   vevent_t                                 ctrl_core_vev;
   logic                                    core_ctrl_book_idle;
   logic                                    core_ctrl_wheel_empty;
+  logic                                    ctrl_core_admin_wait;
+  ts_t                                     ctrl_core_admin_ts;
   logic               [NumInstruments-1:0] ladder_ctrl_instr_empty;
   event_cfg_t                              ctrl_core_cfg_rd_data;
   logic                                    core_ctrl_cfg_rd_en;
@@ -137,6 +139,8 @@ module amp_engine
       .book_idle             (core_ctrl_book_idle),
       .instr_empty           (ladder_ctrl_instr_empty),
       .wheel_empty           (core_ctrl_wheel_empty),
+      .admin_wait            (ctrl_core_admin_wait),
+      .admin_ts              (ctrl_core_admin_ts),
       .shadow_wr             (shadow_wr),
       .shadow_rd_en          (shadow_rd_en),
       .shadow_rd_instrument  (shadow_rd_instrument),
@@ -161,6 +165,8 @@ module amp_engine
       .vev_ready        (core_ctrl_vev_ready),
       .vev              (ctrl_core_vev),
       .bucket_shift     (bucket_shift),
+      .admin_wait       (ctrl_core_admin_wait),
+      .admin_ts         (ctrl_core_admin_ts),
       .dir_req_valid    (core_dir_req_valid),
       .dir_req          (core_dir_req),
       .dir_resp_valid   (dir_core_resp_valid),

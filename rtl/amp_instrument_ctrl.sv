@@ -5,35 +5,37 @@ module amp_instrument_ctrl
 #(
     parameter int unsigned OutputDepth = ValidateStages + 2
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input logic clk,
+    input logic rst_n,
     // events from the sequencer
-    input  logic                                ev_valid,
-    output logic                                ev_ready,
-    input  event_t                              ev,
+    input logic ev_valid,
+    output logic ev_ready,
+    input event_t ev,
     // validated events to the match core
-    output logic                                vev_valid,
-    input  logic                                vev_ready,
-    output vevent_t                             vev,
+    output logic vev_valid,
+    input logic vev_ready,
+    output vevent_t vev,
     // book status
-    input  logic                                book_idle,
-    input  logic           [NumInstruments-1:0] instr_empty,
-    input  logic                                wheel_empty,
+    input logic book_idle,
+    input logic [NumInstruments-1:0] instr_empty,
+    input logic wheel_empty,
+    output logic admin_wait,  // drain the wheel up to admin_ts
+    output ts_t admin_ts,
     // shadow table port
-    input  shadow_write_t                       shadow_wr,
-    input  logic                                shadow_rd_en,
-    input  instr_t                              shadow_rd_instrument,
-    input  logic           [               3:0] shadow_rd_field,
-    output logic           [              31:0] shadow_rd_data,
+    input shadow_write_t shadow_wr,
+    input logic shadow_rd_en,
+    input instr_t shadow_rd_instrument,
+    input logic [3:0] shadow_rd_field,
+    output logic [31:0] shadow_rd_data,
     // status
-    output commit_status_e                      last_commit_status,
-    output instr_t                              last_commit_instrument,
-    output bucket_shift_t                       bucket_shift,
-    output trading_state_e                      instr_state           [NumInstruments],
+    output commit_status_e last_commit_status,
+    output instr_t last_commit_instrument,
+    output bucket_shift_t bucket_shift,
+    output trading_state_e instr_state[NumInstruments],
     // live settings for walks
-    input  logic                                cfg_rd_en,
-    input  instr_t                              cfg_rd_instrument,
-    output event_cfg_t                          cfg_rd_data
+    input logic cfg_rd_en,
+    input instr_t cfg_rd_instrument,
+    output event_cfg_t cfg_rd_data
 );
 
   localparam int unsigned OccupancyWidth = $clog2(OutputDepth + 1);
@@ -154,6 +156,13 @@ module amp_instrument_ctrl
       .last_commit_status(last_commit_status),
       .last_commit_instrument(last_commit_instrument)
   );
+
+  // A command that waits for the quiet point also waits for the deferred
+  // cancels due by its own time, which take effect ahead of it. The wait is
+  // shown from the cycle the last earlier event leaves, one cycle ahead of
+  // pipe_empty, so book_idle already reflects it there.
+  assign admin_wait = ev_valid && admin_event && admin_hold && occupancy_q == '0;
+  assign admin_ts   = ev.ts;
 
   // ---------------------------------------------------------------------------
   // VALIDATION PIPELINE

@@ -10,6 +10,8 @@ module amp_match_core
     output logic          vev_ready,
     input  vevent_t       vev,
     input  bucket_shift_t bucket_shift,
+    input  logic          admin_wait,    // admin command at the quiet point, at admin_ts
+    input  ts_t           admin_ts,
 
     // order directory
     output logic      dir_req_valid,
@@ -559,6 +561,8 @@ module amp_match_core
       .bucket_shift     (bucket_shift),
       .held_valid       (held_valid),
       .held_bucket      (held_bucket),
+      .admin_wait       (admin_wait),
+      .admin_ts         (admin_ts),
       .hold             (hold),
       .inject_valid     (inject_valid),
       .inject_event     (inject_event),

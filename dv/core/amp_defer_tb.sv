@@ -523,9 +523,17 @@ module amp_defer_tb;
     settle();
     check_spacing("walk", 4);
 
-    // with 4,096 ns buckets the wheel counts again from the new unit
+    // a shift command waits for the cancel due before it, which empties the
+    // book and the wheel; with 4,096 ns buckets the wheel counts again from
+    // the new unit
+    add('h250, 0, 90, 3, 37000);
+    cancel_seq[1] = next_seq;
+    send(message(MSG_CANCEL, 'h250, 0, 0, 0), 37100);
+    expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 0, cancel_seq[1], 37100, 'h250, 90, 3, 0, 0),
+                  1'b1);
     s = next_seq;
     admin(ADM_BUCKET_SHIFT, TS_HALTED, 40000, 1, 1'b0, 12);
+    expect_gone(RSN_DEFERRED, 0, cancel_seq[1], 38 * 1024, 'h250, 90, 3, 0, 0);
     expect_admin(ADM_BUCKET_SHIFT, s, 40000, 1, 1'b1);
     add('h300, 1, 400, 7, 40100);
     cancel_seq[0] = next_seq;
