@@ -71,35 +71,54 @@ module amp_core_hc
   // and the next event moves it to its own bucket in the new unit.
   bucket_t       now_q;
   bucket_shift_t shift_q;
+  logic          now_moves;
   logic          later;
   logic          draining_q;
   walk_state_e   walk_q;
 
+  // The 64-bit compares are registered. A result counts only when neither
+  // side changed since, and until then the held event waits.
+  logic          held_later_q;
+  logic          held_known_q;
+  logic          held_later;
+
   // An admin command that waits for the quiet point takes effect in
   // instrument control, before it reaches the book stages, so its bucket is
-  // taken from there when no event is held. Its first cycle holds the book
-  // busy until the registered bucket can be compared.
+  // taken from there when no event is held.
   logic          admin_seen_q;
   bucket_t       admin_bucket_q;
+  logic          admin_later_q;
+  logic          admin_known_q;
   logic          admin_later;
   logic          admin_pending;
 
+  assign now_moves = adv_valid || shift_q != bucket_shift;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admin_seen_q <= 1'b0;
+      held_known_q  <= 1'b0;
+      admin_seen_q  <= 1'b0;
+      admin_known_q <= 1'b0;
     end else begin
-      admin_seen_q <= admin_wait;
+      held_known_q  <= held_valid && (!now_moves || (adv_valid && held_valid));
+      admin_seen_q  <= admin_wait;
+      admin_known_q <= admin_seen_q && admin_wait && !now_moves;
     end
   end
 
+  // An advance for the held event moves the bucket to the held event's own,
+  // so that event is known not to be later without a new compare.
   always_ff @(posedge clk) begin
+    held_later_q   <= held_bucket > now_q && !adv_valid;
     admin_bucket_q <= admin_ts >> bucket_shift;
+    admin_later_q  <= admin_bucket_q > now_q;
   end
 
-  assign admin_later = admin_seen_q && admin_wait && !held_valid && admin_bucket_q > now_q;
-  assign admin_pending = admin_wait && (!admin_seen_q || admin_later);
+  assign held_later = held_valid && held_known_q && held_later_q;
+  assign admin_later = admin_wait && admin_known_q && admin_later_q && !held_valid;
+  assign admin_pending = admin_wait && !held_valid && (!admin_known_q || admin_later_q);
 
-  assign later = (held_valid && held_bucket > now_q) || admin_later;
+  assign later = held_later || admin_later;
   assign adv_valid  = later && !draining_q && walk_q == WALK_IDLE && !barrier_active &&
                       !defer_in_flight && !adv_busy;
   assign adv_bucket = held_valid ? held_bucket : admin_bucket_q;
@@ -301,8 +320,9 @@ module amp_core_hc
     end
   end
 
-  assign hc_ready          = walk_q == WALK_RUN && inject_take;
-  assign hold              = later || admin_pending || draining_q || fire_held_q || walk_active;
+  assign hc_ready = walk_q == WALK_RUN && inject_take;
+  assign hold = (held_valid && (!held_known_q || held_later_q)) || admin_pending || draining_q ||
+                fire_held_q || walk_active;
   assign count_mass_cancel = walk_q == WALK_CLOSE && inject_take && cmd_q.kind == WALK_MASS;
 
 endmodule
