@@ -635,11 +635,28 @@ module amp_defer_tb;
     r.aux       = 1;
     expect_report(r, 1'b1);
 
+    // a mass cancel of one side walks the level and passes over session 2
+    s = next_seq;
+    admin(ADM_SESSION_UP, TS_HALTED, 16800, 2);
+    expect_admin(ADM_SESSION_UP, s, 16800, 2, 1'b1);
+    add('h20, 0, 70, 4, 17000);
+    add('h21, 1, 300, 1, 17100);
+    add('h22, 1, 301, 1, 17200);
+    s = next_seq;
+    send(message(MSG_NEW, 'h23, 0, 70, 6, 2), 17300);
+    expect_new(s, 17300, 'h23, 0, 70, 6, 10, 2, 2);
+    s = next_seq;
+    send(message(MSG_MASS_CANCEL, 0, SIDE_BUY, 0, 0), 20000);
+    expect_gone(RSN_MASS_CANCEL, 0, s, 20000, 'h20, 70, 4, 6, 1);
+    r     = order_fields(RPT_MASS_SUMMARY, RSN_MASS_CANCEL, 0, s, 20000, 0, 0, 0, 0, 0);
+    r.aux = 1;
+    expect_report(r, 1'b1);
+
     settle();
     check_all("walk");
-    if (mass_count != 1) begin
+    if (mass_count != 2) begin
       errors++;
-      $error("%0d mass cancel walks counted, want 1", mass_count);
+      $error("%0d mass cancel walks counted, want 2", mass_count);
     end
   endtask
 
