@@ -135,3 +135,58 @@ cleared only when ``(k - 1) * bucket + 1 >= dwell``, because the youngest
 order of a bucket entered at its last nanosecond. A commit that raises the
 dwell or turns MRT on advances the instrument's MRT epoch, and a level record
 with an old epoch reads as all ones.
+
+Deferred cancels and walks
+==========================
+
+A cancel by handle enters the book stages like a cancel, at one issue slot
+every 4 cycles, but it skips the directory lookup. It reads the order record,
+quantities and links by handle in stage 3 and the order's level in stage 4,
+decides in stage 5 and writes links in stage 6 and the level in stage 7. The
+directory entry is deleted at the place stored in the record. The timer wheel
+and the walks are the two sources of these cancels.
+
+We let cancels by handle follow each other without an interlock. The next one
+reads its links and level one slot later than the older one writes them, even
+for adjacent orders of one level. Two hazards remain:
+
+* a replace links its order behind a new tail in stages 8 and 9, so a cancel by
+  handle waits while a replace of its instrument is in the stages;
+* a cancel by handle learns its directory place only in stage 4, so an event
+  that uses the directory waits until every cancel by handle has passed the
+  lookup stages.
+
+Deferral
+--------
+
+An ineligible cancel in defer mode marks the order's quantity word in stage 6
+and pushes its wheel entry in stage 8. The due bucket,
+``((entry_ts + dwell - 1) >> shift) + 1``, is added in stages 5 and 6 and
+shifted in stage 7. The wheel count is exact one cycle after a push, so a
+later deferral sees every older push when it decides in stage 5. Every path
+that removes an order writes its quantity word with the mark clear (a full fill
+also writes it filled), so a firing can tell a resting order from a gone one
+by the entry sequence number and the word.
+
+Drain
+-----
+
+The issue stage keeps the bucket of its held event, and the drain keeps its
+own copy of the wheel's bucket. When the held event lies in a later bucket,
+the drain waits until no older event can still push or start a walk, then
+advances the wheel and holds the event back. Each firing reads its
+instrument's live settings and enters the stages as a cancel by handle. An
+admin command that waits for the quiet point in instrument control is drained
+for in the same way, before it takes effect. Both bucket compares are
+registered, and an empty wheel costs no wait.
+
+Walks
+-----
+
+A mass cancel, a lane-down event, SESSION_DOWN with the cancel flag and a
+purge hand a command to the walker when they leave stage 9. The walking event
+holds the engine until the walker has offered its last order and the last
+cancel has left the stages. A closing event then carries the counts to the
+summary report. Only cancels by handle are in the stages during a walk, so
+the walker reads the level port in phases 1 and 2 and the level-next port in
+phases 0 and 1, which the cancels leave free.
