@@ -163,10 +163,11 @@ An ineligible cancel in defer mode marks the order's quantity word in stage 6
 and pushes its wheel entry in stage 8. The due bucket,
 ``((entry_ts + dwell - 1) >> shift) + 1``, is added in stages 5 and 6 and
 shifted in stage 7. The wheel count is exact one cycle after a push, so a
-later deferral sees every older push when it decides in stage 5. Every path
-that removes an order writes its quantity word with the mark clear (a full fill
-also writes it filled), so a firing can tell a resting order from a gone one
-by the entry sequence number and the word.
+later deferral sees every older push when it decides in stage 5. A marked
+order leaves the book only by a fill, a self-trade cancel or a cancel by
+handle, and each writes its quantity word with the mark clear (a full fill
+also writes it filled). A firing therefore tells a resting order from a gone
+one by the entry sequence number and the word.
 
 Drain
 -----
@@ -178,7 +179,7 @@ advances the wheel and holds the event back. Each firing reads its
 instrument's live settings and enters the stages as a cancel by handle. An
 admin command that waits for the quiet point in instrument control is drained
 for in the same way, before it takes effect. Both bucket compares are
-registered, and an empty wheel costs no wait.
+registered. An empty wheel is advanced without holding the event.
 
 Walks
 -----
