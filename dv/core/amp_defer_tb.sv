@@ -308,13 +308,13 @@ module amp_defer_tb;
   // ---------------------------------------------------------------------------
   // Dwell 1,500 ns and 1,024 ns buckets: an order entered at t is due in
   // bucket ceil((t + 1500) / 1024).
-  task automatic setup();
+  task automatic setup(int dwell);
     shadow_write(0, 1);  // tick
     shadow_write(1, 1);  // lot
     shadow_write(2, 0);  // band low
-    shadow_write(3, 511);  // band high
+    shadow_write(3, NumLevels - 1);  // band high
     shadow_write(4, 1000);  // max quantity
-    shadow_write(6, 1500);  // dwell
+    shadow_write(6, dwell);
     shadow_write(7, MRT_DEFER);
     repeat (2) @(posedge clk);
     admin(ADM_COMMIT, TS_HALTED, 1000);
@@ -547,6 +547,76 @@ module amp_defer_tb;
     check_all("stream");
   endtask
 
+  // Sixteen deferred cancels fill the wheel at proof size; each order then
+  // fills, its handle is used again, and the seventeenth cancel finds the
+  // wheel full. The sixteen firings find their orders gone.
+  task automatic run_full();
+    seq_t    cancel_seq[WheelEntries+1];
+    seq_t    s;
+    ts_t     t;
+    report_t r;
+    t = 10000;
+    for (int k = 0; k <= WheelEntries; k++) begin
+      s = next_seq;
+      send(message(MSG_NEW, 'h400 + k, 1, 5, 1), t);
+      expect_new(s, t, 'h400 + k, 1, 5, 1, 1, 1);
+      cancel_seq[k] = next_seq;
+      send(message(MSG_CANCEL, 'h400 + k, 1, 0, 0), t + 1);
+      if (k < WheelEntries) begin
+        expect_report(order_fields(
+                      RPT_DEFERRED, RSN_NONE, 1, cancel_seq[k], t + 1, 'h400 + k, 5, 1, 0, 0),
+                      1'b1);
+      end else begin
+        expect_report(order_fields(
+                      RPT_REJECT, RSN_WHEEL_FULL, 1, cancel_seq[k], t + 1, 'h400 + k, 0, 0, 0, 0),
+                      1'b1);
+      end
+      s = next_seq;
+      send(message(MSG_NEW, 'h500 + k, 0, 5, 1), t + 2);
+      expect_report(order_fields(RPT_ACK_NEW, RSN_NONE, 0, s, t + 2, 'h500 + k, 5, 1, 1, 0), 1'b0);
+      r          = order_fields(RPT_FILL, RSN_NONE, 0, s, t + 2, 'h500 + k, 5, 1, 0, 1);
+      r.match_id = k + 1;
+      expect_report(r, 1'b0);
+      r          = order_fields(RPT_FILL, RSN_NONE, 1, s, t + 2, 'h400 + k, 5, 1, 0, 1);
+      r.match_id = k + 1;
+      expect_report(r, 1'b0);
+      begin
+        book_out_t item;
+        item              = '0;
+        item.is_md        = 1'b1;
+        item.md.mtype     = MD_TRADE;
+        item.md.event_seq = s;
+        item.md.price     = 5;
+        item.md.qty       = 1;
+        item.md.count     = k + 1;
+        want.push_back(item);
+      end
+      expect_level(1, s, 5, 0, 0, 1'b1);
+      t += 10;
+    end
+
+    // every entry is due in bucket 25
+    time_event(25 * 1024);
+    for (int k = 0; k < WheelEntries; k++) begin
+      r           = '0;
+      r.rtype     = RPT_DEFER_LATE;
+      r.side      = 2'd1;
+      r.lane      = lane_t'(1);
+      r.session   = session_t'(1);
+      r.event_seq = cancel_seq[k];
+      r.ts        = 25 * 1024;
+      r.coid      = 'h400 + k;
+      expect_report(r, 1'b1);
+    end
+    settle();
+    check_all("full");
+    if (late_count != WheelEntries || wheel_status.high_water != wheel_count_t'(WheelEntries)) begin
+      errors++;
+      $error("%0d late firings and a high water of %0d, want %0d of each", late_count,
+             wheel_status.high_water, WheelEntries);
+    end
+  endtask
+
   // A mass cancel cancels, skips and defers, a session down, a purge and a
   // lane-down event cancel whatever MRT says.
   task automatic run_walk();
@@ -682,10 +752,11 @@ module amp_defer_tb;
     wait (sweep_done);
     repeat (5) @(posedge clk);
     if (!$value$plusargs("test=%s", test_name)) test_name = "defer";
-    setup();
+    setup(test_name == "full" ? 15000 : 1500);
     fork
       if (test_name == "walk") run_walk();
       else if (test_name == "stream") run_stream();
+      else if (test_name == "full") run_full();
       else run_defer();
       begin
         repeat (200000) @(posedge clk);

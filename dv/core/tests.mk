@@ -97,3 +97,8 @@ TESTS += core_hc_stream
 core_hc_stream_TOP  := amp_defer_tb
 core_hc_stream_F    := dv/core/defer_tb.f
 core_hc_stream_ARGS := +seed=3 +test=stream
+
+TESTS += core_wheel_full
+core_wheel_full_TOP  := amp_defer_tb
+core_wheel_full_F    := dv/core/defer_tb_proof.f
+core_wheel_full_ARGS := +seed=4 +test=full

@@ -1,0 +1,2 @@
+-f rtl/amp_proof.f
+dv/core/amp_defer_tb.sv
