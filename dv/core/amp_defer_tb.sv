@@ -285,6 +285,29 @@ module amp_defer_tb;
     want.push_back(item);
   endtask
 
+  // buy order that takes one resting sell order completely
+  task automatic expect_take(seq_t seq, ts_t ts, coid_t buyer, coid_t seller, int price, int qty,
+                             int match);
+    report_t   r;
+    book_out_t item;
+    expect_report(order_fields(RPT_ACK_NEW, RSN_NONE, 0, seq, ts, buyer, price, qty, qty, 0), 1'b0);
+    r          = order_fields(RPT_FILL, RSN_NONE, 0, seq, ts, buyer, price, qty, 0, qty);
+    r.match_id = match;
+    expect_report(r, 1'b0);
+    r          = order_fields(RPT_FILL, RSN_NONE, 1, seq, ts, seller, price, qty, 0, qty);
+    r.match_id = match;
+    expect_report(r, 1'b0);
+    item              = '0;
+    item.is_md        = 1'b1;
+    item.md.mtype     = MD_TRADE;
+    item.md.event_seq = seq;
+    item.md.price     = price_t'(price);
+    item.md.qty       = agg_qty_t'(qty);
+    item.md.count     = 32'(match);
+    want.push_back(item);
+    expect_level(1, seq, price, 0, 0, 1'b1);
+  endtask
+
   task automatic check_all(string name);
     if (got.size() != want.size()) begin
       errors++;
@@ -371,26 +394,7 @@ module amp_defer_tb;
                   1'b1);
     s = next_seq;
     send(message(MSG_NEW, 'hD, 0, 200, 3), 13200);
-    expect_report(order_fields(RPT_ACK_NEW, RSN_NONE, 0, s, 13200, 'hD, 200, 3, 3, 0), 1'b0);
-    r = order_fields(RPT_FILL, RSN_NONE, 0, s, 13200, 'hD, 200, 3, 0, 3);
-    r.match_id = 1;
-    expect_report(r, 1'b0);
-    r = order_fields(RPT_FILL, RSN_NONE, 1, s, 13200, 'hC, 200, 3, 0, 3);
-    r.match_id = 1;
-    expect_report(r, 1'b0);
-    begin
-      book_out_t item;
-      item              = '0;
-      item.is_md        = 1'b1;
-      item.md.mtype     = MD_TRADE;
-      item.md.side      = 1'b0;
-      item.md.event_seq = s;
-      item.md.price     = 200;
-      item.md.qty       = 3;
-      item.md.count     = 1;
-      want.push_back(item);
-    end
-    expect_level(1, s, 200, 0, 0, 1'b1);
+    expect_take(s, 13200, 'hD, 'hC, 200, 3, 1);
 
     // F (due 16) is deferred after E (due 17), and fires first
     s = next_seq;
@@ -573,25 +577,7 @@ module amp_defer_tb;
       end
       s = next_seq;
       send(message(MSG_NEW, 'h500 + k, 0, 5, 1), t + 2);
-      expect_report(order_fields(RPT_ACK_NEW, RSN_NONE, 0, s, t + 2, 'h500 + k, 5, 1, 1, 0), 1'b0);
-      r          = order_fields(RPT_FILL, RSN_NONE, 0, s, t + 2, 'h500 + k, 5, 1, 0, 1);
-      r.match_id = k + 1;
-      expect_report(r, 1'b0);
-      r          = order_fields(RPT_FILL, RSN_NONE, 1, s, t + 2, 'h400 + k, 5, 1, 0, 1);
-      r.match_id = k + 1;
-      expect_report(r, 1'b0);
-      begin
-        book_out_t item;
-        item              = '0;
-        item.is_md        = 1'b1;
-        item.md.mtype     = MD_TRADE;
-        item.md.event_seq = s;
-        item.md.price     = 5;
-        item.md.qty       = 1;
-        item.md.count     = k + 1;
-        want.push_back(item);
-      end
-      expect_level(1, s, 5, 0, 0, 1'b1);
+      expect_take(s, t + 2, 'h500 + k, 'h400 + k, 5, 1, k + 1);
       t += 10;
     end
 
