@@ -163,24 +163,63 @@ after the current one, so the slot index is the low four bits of the due
 bucket. A cancel due exactly 16 buckets ahead lands in the slot of the
 current bucket, which has already drained.
 
-Before an event whose bucket is later than the wheel's current bucket, the
-issue stage advances the wheel, which drains the due slots oldest first. Each
-entry goes down the book stages as a cancel by handle. It cancels the order
-only when the entry sequence number matches, the order's pending flag is set
-and its filled quantity is below its quantity. Every path that removes an
-order with a pending flag (a fill, an STP cancel, a disconnect or a purge)
-leaves its quantity word showing it gone.
+Deferred cancels and walks
+==========================
+
+A cancel by handle enters the book stages like a cancel, at one issue slot
+every 4 cycles, but it skips the directory lookup. It reads the order record,
+quantities and links by handle in stage 3 and the order's level in stage 4,
+decides in stage 5 and writes links in stage 6 and the level in stage 7. The
+directory entry is deleted at the place stored in the record. The timer wheel
+and the walks are the two sources of these cancels.
+
+We let cancels by handle follow each other without an interlock. The next one
+reads its links and level one slot later than the older one writes them, even
+for adjacent orders of one level. Two hazards remain:
+
+* a replace links its order behind a new tail in stages 8 and 9, so a cancel by
+  handle waits while a replace of its instrument is in the stages;
+* a cancel by handle learns its directory place only in stage 4, so an event
+  that uses the directory waits until every cancel by handle has passed the
+  lookup stages.
+
+Deferral
+--------
+
+An ineligible cancel in defer mode marks the order's quantity word in stage 6
+and pushes its wheel entry in stage 8. The due bucket,
+``((entry_ts + dwell - 1) >> shift) + 1``, is added in stages 5 and 6 and
+shifted in stage 7. The wheel count is exact one cycle after a push, so a
+later deferral sees every older push when it decides in stage 5. A marked
+order leaves the book only by a fill, a self-trade cancel or a cancel by
+handle, and each writes its quantity word with the mark clear (a full fill
+also writes it filled). A firing therefore tells a resting order from a gone
+one by the entry sequence number and the word.
+
+Drain
+-----
+
+The issue stage keeps the bucket of its held event, and the drain keeps its
+own copy of the wheel's bucket. When the held event lies in a later bucket,
+the drain waits until no older event can still push or start a walk, then
+advances the wheel and holds the event back. Each firing reads its
+instrument's live settings and enters the stages as a cancel by handle. An
+admin command that waits for the quiet point in instrument control is drained
+for in the same way, before it takes effect. Both bucket compares are
+registered. An empty wheel is advanced without holding the event.
 
 Walks
-=====
+-----
 
-Mass cancels, lane-down events, SESSION_DOWN with the cancel flag and
-STATE with the purge flag each start a walk once their own event has passed
-the book stages. The event holds the engine as a barrier until the walk
-ends. The walker reads the lists ahead of the stages and issues one cancel by
-handle per order. Unlinking an order writes its neighbours' links and never
-its own, so the walker can read an order's next link before that order's
-cancel is issued.
+A mass cancel, a lane-down event, SESSION_DOWN with the cancel flag and a
+purge hand a command to the walker when they leave stage 9. The walking event
+holds the engine until the walker has offered its last order and the last
+cancel has left the stages. A closing event then carries the counts to the
+summary report. Only cancels by handle are in the stages during a walk, so
+the walker reads the level port in phases 1 and 2 and the level-next port in
+phases 0 and 1, which the cancels leave free.
+
+Three walks find the orders:
 
 * A session walk follows the session list from the session table's head along
   the session-next RAM, whose word also holds the order's instrument and side.
@@ -195,10 +234,9 @@ cancel is issued.
 A mass cancel of one instrument walks that instrument's levels when the
 instrument holds fewer orders on the named sides than the session holds, and
 the session list otherwise. The match core keeps the resting-order count of
-every instrument side for this choice. The stages judge each order: a
-mass-cancel order by its instrument's live settings, which the walker reads
-from instrument control and passes along, and a forced one without MRT. A
-closing pseudo-event gives the walk's summary.
+every instrument side for this choice. Unlinking an order writes its
+neighbours' links and never its own, so the walker reads an order's next link
+before that order's cancel is issued and never after.
 
 Self-trade prevention
 =====================

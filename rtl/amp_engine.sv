@@ -33,7 +33,8 @@ module amp_engine
     output logic           [NumLanes-1:0] cam_used,
     output logic                          dir_relocated,
     output count_t                        live_orders,
-    output logic                          sweep_done
+    output logic                          sweep_done,
+    output wheel_status_t                 wheel_status
 );
 
   // ---------------------------------------------------------------------------
@@ -44,8 +45,12 @@ module amp_engine
   vevent_t                                 ctrl_core_vev;
   logic                                    core_ctrl_book_idle;
   logic                                    core_ctrl_wheel_empty;
+  logic                                    ctrl_core_admin_wait;
+  ts_t                                     ctrl_core_admin_ts;
   logic               [NumInstruments-1:0] ladder_ctrl_instr_empty;
   event_cfg_t                              ctrl_core_cfg_rd_data;
+  logic                                    core_ctrl_cfg_rd_en;
+  instr_t                                  core_ctrl_cfg_rd_instrument;
 
   logic                                    core_dir_req_valid;
   dir_req_t                                core_dir_req;
@@ -88,6 +93,12 @@ module amp_engine
   gsession_t                               core_store_open_rd_session;
   logic                                    store_core_open_rd_data;
   session_link_t                           store_core_snext_rd_data;
+  logic                                    core_store_snext_rd_en;
+  handle_t                                 core_store_snext_rd_addr;
+  logic                                    core_store_stab_rd_en;
+  gsession_t                               core_store_stab_rd_session;
+  logic                                    core_store_lane_rd_en;
+  lane_word_addr_t                         core_store_lane_rd_addr;
   session_entry_t                          store_core_stab_rd_data;
   lane_word_rd_t                           store_core_lane_rd_data;
   logic                                    store_sweep_done;
@@ -134,6 +145,8 @@ module amp_engine
       .book_idle             (core_ctrl_book_idle),
       .instr_empty           (ladder_ctrl_instr_empty),
       .wheel_empty           (core_ctrl_wheel_empty),
+      .admin_wait            (ctrl_core_admin_wait),
+      .admin_ts              (ctrl_core_admin_ts),
       .shadow_wr             (shadow_wr),
       .shadow_rd_en          (shadow_rd_en),
       .shadow_rd_instrument  (shadow_rd_instrument),
@@ -147,8 +160,8 @@ module amp_engine
       .last_commit_instrument(last_commit_instrument),
       .bucket_shift          (bucket_shift),
       .instr_state           (instr_state),
-      .cfg_rd_en             (1'b0),
-      .cfg_rd_instrument     ('0),
+      .cfg_rd_en             (core_ctrl_cfg_rd_en),
+      .cfg_rd_instrument     (core_ctrl_cfg_rd_instrument),
       .cfg_rd_data           (ctrl_core_cfg_rd_data)
   );
 
@@ -162,6 +175,8 @@ module amp_engine
       .vev_ready        (core_ctrl_vev_ready),
       .vev              (ctrl_core_vev),
       .bucket_shift     (bucket_shift),
+      .admin_wait       (ctrl_core_admin_wait),
+      .admin_ts         (ctrl_core_admin_ts),
       .dir_req_valid    (core_dir_req_valid),
       .dir_req          (core_dir_req),
       .dir_resp_valid   (dir_core_resp_valid),
@@ -200,6 +215,15 @@ module amp_engine
       .open_rd_en       (core_store_open_rd_en),
       .open_rd_session  (core_store_open_rd_session),
       .open_rd_data     (store_core_open_rd_data),
+      .stab_rd_en       (core_store_stab_rd_en),
+      .stab_rd_session  (core_store_stab_rd_session),
+      .stab_rd_data     (store_core_stab_rd_data),
+      .snext_rd_en      (core_store_snext_rd_en),
+      .snext_rd_addr    (core_store_snext_rd_addr),
+      .snext_rd_data    (store_core_snext_rd_data),
+      .lane_rd_en       (core_store_lane_rd_en),
+      .lane_rd_addr     (core_store_lane_rd_addr),
+      .lane_rd_data     (store_core_lane_rd_data),
       .ptr_en           (core_ladder_ptr_en),
       .ptr_we           (core_ladder_ptr_we),
       .ptr_addr         (core_ladder_ptr_addr),
@@ -229,9 +253,13 @@ module amp_engine
       .out_valid        (out_valid),
       .out_ready        (out_ready),
       .out              (out),
+      .cfg_rd_en        (core_ctrl_cfg_rd_en),
+      .cfg_rd_instrument(core_ctrl_cfg_rd_instrument),
+      .cfg_rd_data      (ctrl_core_cfg_rd_data),
       .book_idle        (core_ctrl_book_idle),
       .count            (count),
-      .wheel_empty      (core_ctrl_wheel_empty)
+      .wheel_empty      (core_ctrl_wheel_empty),
+      .wheel_status     (wheel_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -287,14 +315,14 @@ module amp_engine
       .open_rd_en     (core_store_open_rd_en),
       .open_rd_session(core_store_open_rd_session),
       .open_rd_data   (store_core_open_rd_data),
-      .snext_rd_en    (1'b0),
-      .snext_rd_addr  ('0),
+      .snext_rd_en    (core_store_snext_rd_en),
+      .snext_rd_addr  (core_store_snext_rd_addr),
       .snext_rd_data  (store_core_snext_rd_data),
-      .stab_rd_en     (1'b0),
-      .stab_rd_session('0),
+      .stab_rd_en     (core_store_stab_rd_en),
+      .stab_rd_session(core_store_stab_rd_session),
       .stab_rd_data   (store_core_stab_rd_data),
-      .lane_rd_en     (1'b0),
-      .lane_rd_addr   ('0),
+      .lane_rd_en     (core_store_lane_rd_en),
+      .lane_rd_addr   (core_store_lane_rd_addr),
       .lane_rd_data   (store_core_lane_rd_data),
       .live_orders    (live_orders)
   );
@@ -333,9 +361,5 @@ module amp_engine
 
   assign sweep_done = dir_sweep_done && store_sweep_done;
 
-  logic unused_ok;
-
-  assign unused_ok = &{1'b0, ctrl_core_cfg_rd_data, store_core_snext_rd_data,
-                       store_core_stab_rd_data, store_core_lane_rd_data};
 
 endmodule

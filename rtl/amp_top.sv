@@ -182,8 +182,6 @@ module amp_top
   logic           [NumLanes-1:0] engine_csr_cam_used;
   count_t                        engine_csr_live_orders;
   wheel_status_t                 engine_csr_wheel_status;
-
-  assign engine_csr_wheel_status = '0;  // wheel status from the engine
   logic                          engine_csr_dir_relocated;
 
   amp_engine u_engine (
@@ -212,7 +210,8 @@ module amp_top
       .cam_used              (engine_csr_cam_used),
       .dir_relocated         (engine_csr_dir_relocated),
       .live_orders           (engine_csr_live_orders),
-      .sweep_done            (engine_top_sweep_done)
+      .sweep_done            (engine_top_sweep_done),
+      .wheel_status          (engine_csr_wheel_status)
   );
 
   // PUBLISHER

@@ -73,6 +73,16 @@ core_cross_after_TOP  := amp_engine_tb
 core_cross_after_F    := dv/core/core_tb.f
 core_cross_after_ARGS := +seed=1 +test=cross_after
 
+TESTS += core_defer
+core_defer_TOP  := amp_defer_tb
+core_defer_F    := dv/core/defer_tb.f
+core_defer_ARGS := +seed=1 +test=defer
+
+TESTS += core_walk
+core_walk_TOP  := amp_defer_tb
+core_walk_F    := dv/core/defer_tb.f
+core_walk_ARGS := +seed=2 +test=walk
+
 TESTS += core_stp
 core_stp_TOP  := amp_engine_tb
 core_stp_F    := dv/core/core_tb.f
@@ -82,3 +92,13 @@ TESTS += core_stp_rate
 core_stp_rate_TOP  := amp_engine_tb
 core_stp_rate_F    := dv/core/core_tb.f
 core_stp_rate_ARGS := +seed=1 +test=stp_rate
+
+TESTS += core_hc_stream
+core_hc_stream_TOP  := amp_defer_tb
+core_hc_stream_F    := dv/core/defer_tb.f
+core_hc_stream_ARGS := +seed=3 +test=stream
+
+TESTS += core_wheel_full
+core_wheel_full_TOP  := amp_defer_tb
+core_wheel_full_F    := dv/core/defer_tb_proof.f
+core_wheel_full_ARGS := +seed=4 +test=full
