@@ -547,6 +547,15 @@ mass cancel      for instrument 255, the session's orders as for SESSION_DOWN. F
                  orders; orders outside the scope are passed over
 ================ ==========================================================================
 
+A walk issues one order into the book stages every 4 cycles. An order that a
+session walk passes over costs 2 cycles, and moving to the next level or the
+next session of a lane costs 5 to 7 cycles. A walk starts 6 to 8 cycles after
+its event and ends about 14 cycles after its last order. A mass cancel walks
+at most the smaller of the session's order count and the instrument's count on
+the named sides, so with 32,768 orders it holds the engine for at most about
+16,384 orders (about 66,000 cycles, 165 us). Events behind a walk wait, and
+egress backpressure during a walk stalls it without loss.
+
 Call auction
 ------------
 
@@ -734,10 +743,12 @@ Sequence numbers and merge
 Engine reports are numbered 1, 2, 3 and so on after reset in the stream
 sequence field. Lane and late rejects are numbered in a series of their own,
 and market-data messages in a third. Engine reports leave in event order, with
-the reports of one event together. Lane and late rejects are merged only
-between events. When both an event and a reject wait at an event boundary,
-they take turns, one event and then one reject, picked by round robin over
-lanes 0 to 7 and then the late queue. The position of a reject in the stream
+the reports of one event together, except that the reports of each order a
+walk cancels or defers, and of each deferred cancel that takes effect, form a
+group of their own. Lane and late rejects are merged only between groups. When
+both a group and a reject wait at a group boundary, they take turns, one group
+and then one reject, picked by round robin over lanes 0 to 7 and then the late
+queue. The position of a reject in the stream
 therefore depends on timing, but no engine report's number does.
 
 Backpressure on either egress stream fills the block's queues and then stops

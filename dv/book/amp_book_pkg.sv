@@ -52,6 +52,7 @@ package amp_book_pkg;
     longint unsigned last_seq;
     int              wheel_pending;  // deferred cancels the model has not fired yet
     int              session_account[int];  // accounts shared between sessions, by lane * 1024 + session
+    bit              walk_event[longint unsigned];  // events whose walk closes a group per order
 
     longint unsigned cycle = 0;
     longint unsigned idle_cycles = 0;
@@ -238,7 +239,11 @@ package amp_book_pkg;
         if (verbose) $display("%0d: report %s", cycle, rpt_string(seen));
       end
 
-      if (item.last != (owed[0].reports + owed[0].md == 0))
+      // Each order of a walk closes a group of its own: a level message, a DEFERRED report, or
+      // the ADMIN report and state message ahead of an admin command's walk.
+      if (item.last && owed[0].reports + owed[0].md != 0 && walk_event.exists(seq) &&
+          (item.is_md || item.report.rtype inside {RPT_DEFERRED, RPT_ADMIN})) begin
+      end else if (item.last != (owed[0].reports + owed[0].md == 0))
         mismatch($sformatf("last is %0d on an item of %s with %0d items still owed", item.last,
                            ev_text[seq], owed[0].reports + owed[0].md), seq);
       if (owed[0].reports + owed[0].md == 0) begin
@@ -290,6 +295,10 @@ package amp_book_pkg;
       e.seq = seq_t'(seq_next);
       seq_next++;
       ev_text[e.seq] = ev_string(e);
+      if ((e.kind == EV_MESSAGE && e.msg.kind == MSG_MASS_CANCEL) || e.kind == EV_LANE_DOWN ||
+          (e.kind == EV_ADMIN && ((e.admin.op == ADM_STATE && e.admin.purge) ||
+                                  (e.admin.op == ADM_SESSION_DOWN && e.admin.cancel))))
+        walk_event[e.seq] = 1'b1;
       model.engine_event(e, 1'b0);
       last_reports = int'(model.rpt_seq - reports_before);
       last_md = int'(model.md_seq - md_before);
