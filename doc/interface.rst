@@ -553,8 +553,9 @@ next session of a lane costs 5 to 7 cycles. A walk starts 6 to 8 cycles after
 its event and ends about 14 cycles after its last order. A mass cancel walks
 at most the smaller of the session's order count and the instrument's count on
 the named sides, so with 32,768 orders it holds the engine for at most about
-16,384 orders (about 66,000 cycles, 165 us). Events behind a walk wait, and
-egress backpressure during a walk stalls it without loss.
+16,384 orders, about 70,000 cycles (175 us) with the level steps. A purge or
+lane-down walk of all 32,768 orders takes about 131,000 cycles. Events behind a
+walk wait, and egress backpressure during a walk stalls it without loss.
 
 Call auction
 ------------
