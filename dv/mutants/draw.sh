@@ -24,6 +24,10 @@ plan() {
     registers)       echo "amp_csr*|1|1" ;;
     sequencer)       echo "amp_sequencer* amp_seq_*|2|2" ;;
     match_core)      echo "amp_match_core* amp_core_* amp_mrt* amp_engine*|5|6" ;;
+    timer_wheel)     echo "amp_mrt_wheel.sv|1|1" ;;
+    walker)          echo "amp_core_walk.sv|1|1" ;;
+    handle_cancel)   echo "amp_core_hc.sv|1|1" ;;
+    self_trade)      echo "amp_core_stp.sv|1|0" ;;
     *) return 1 ;;
   esac
 }
@@ -51,6 +55,10 @@ test_for() {
     amp_seq_liveness.sv) echo seq_random_timeouts ;;
     amp_seq_time_point.sv) echo seq_time_events ;;
     amp_sequencer.sv | amp_seq_select.sv) echo seq_merge_random ;;
+    amp_mrt_wheel.sv) echo wheel_random ;;
+    amp_core_walk.sv) echo walk_scopes ;;
+    amp_core_hc.sv) echo core_walk ;;
+    amp_core_stp.sv) echo core_stp ;;
     amp_mrt.sv) echo core_mrt ;;
     amp_core_fill.sv) echo core_fills ;;
     amp_match_core.sv | amp_engine.sv | amp_core_*) echo core_random ;;
