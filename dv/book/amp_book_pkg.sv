@@ -22,6 +22,7 @@ package amp_book_pkg;
     int              random_events;
     bit              keep_going;  // log mismatches and carry on instead of stopping
     bit              verbose;
+    bit              pressure;  // review cases under output backpressure
 
     // ---------------------------------------------------------------------------
     // BOOKKEEPING
@@ -634,6 +635,10 @@ package amp_book_pkg;
       write_shadow(instrument, cfg);
       admin(ADM_COMMIT, instrument, TS_HALTED, 0, 0, 0);
       expect_status($sformatf("commit of instrument %0d", instrument), status);
+      check_commit_status(instrument, status);
+    endtask
+
+    task check_commit_status(int instrument, commit_status_e status);
       drain();
       if (vif.last_commit_status !== status ||
           (instrument < NumInstruments && vif.last_commit_instrument !== instr_t'(instrument)))
@@ -2972,6 +2977,454 @@ package amp_book_pkg;
     endtask
 
     // ===========================================================================
+    // REVIEW CASES
+    // ===========================================================================
+    // Events go back to back. Under pressure the output also stalls across the critical events, so
+    // that they wait inside the engine together.
+    function void review_traffic();
+      gap_percent   = 0;
+      ready_percent = pressure ? 30 : 100;
+      stall_bursts  = pressure;
+    endfunction
+
+    function void hold_output();
+      if (pressure) stall_left = 300;
+    endfunction
+
+    task throttle();
+      if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+    endtask
+
+    // level messages of the last event from index first: one per cancelled quantity, each with one
+    // order fewer and that quantity less
+    function void expect_level_steps(string label, int first, int count, longint unsigned qty,
+                                     int unsigned cancelled[$]);
+      foreach (cancelled[k]) begin
+        md_rec_t rec = last_md_item(first + k);
+        string   text = $sformatf("%s: model level message %0d is %s", label, k, md_string(rec));
+        count--;
+        qty -= cancelled[k];
+        text = {text, $sformatf(", expected count %0d quantity %0d", count, qty)};
+        expect_true(rec.mtype == MD_LEVEL && rec.count == count && rec.qty == qty, text);
+      end
+    endfunction
+
+    // instrument 3 defers with a dwell of one bucket, instrument 7 has no MRT
+    task review_defer_setup();
+      review_traffic();
+      start_instrument(3, defer_cfg(1024));
+      start_instrument(7, open_cfg());
+      open_session(0, 1);
+      open_session(1, 1);
+    endtask
+
+    function string repeat_letter(string letter, int times);
+      string text = "";
+      repeat (times) text = {text, letter};
+      return text;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // DEFERRAL RIGHT BEFORE THE NEXT BUCKET
+    // ---------------------------------------------------------------------------
+    task test_review_bucket();
+      string opening[4] = '{"add", "cancel", "time event", "admin"};
+      longint unsigned base;
+      longint unsigned seq;
+      review_defer_setup();
+      foreach (opening[kind]) begin
+        string label = $sformatf("%s opening the due bucket", opening[kind]);
+        base = (kind == 0) ? 0 : bucket_ts(bucket_of(now_ts) + 4);
+        if (kind == 1) add(1, 1, 7, Sell, ORD_LIMIT, 'h70, 300, 10);
+        drain();
+
+        // order in bucket 0, cancel deferred in bucket 1, due bucket 2 opened by the next event
+        hold_output();
+        at(base + 1000);
+        add(0, 1, 3, Buy, ORD_LIMIT, 'h10 + kind, 100, 10);
+        at(base + 1030);
+        seq = defer(0, 1, 3, Buy, 'h10 + kind);
+        expect_true(due_ts(base + 1000, 1024) == base + 2048, "cancel due in bucket 2");
+        case (kind)
+          0: begin
+            at(base + 2050);
+            add(1, 1, 7, Sell, ORD_LIMIT, 'h20, 300, 10);
+            expect_kinds(label, "CA/LL");
+          end
+          1: begin
+            at(base + 2050);
+            cancel(1, 1, 7, Sell, 'h70);
+            expect_kinds(label, "CX/LL");
+          end
+          2: begin
+            time_event(base + 2048);
+            expect_kinds(label, "C/L");
+          end
+          default: begin
+            advance_to(base + 2050);
+            set_state(7, TS_CONTINUOUS);
+            expect_kinds(label, "CM/LS");
+          end
+        endcase
+        expect_fire(label, 0, 'h10 + kind, 0, base + 2048, seq);
+        if (kind == 0) cancel(1, 1, 7, Sell, 'h20);
+        check_state(label);
+      end
+    endtask
+
+    // The wheel is one place short of full, the deferral takes that place, and the event opening the
+    // due bucket is a cancel that needs the place the firing frees.
+    task test_review_bucket_full();
+      longint unsigned base;
+      longint unsigned seq;
+      longint unsigned fillers_due;
+      review_traffic();
+      start_instrument(2, defer_cfg(15 * 1024));
+      start_instrument(3, defer_cfg(1024));
+      for (int l = 0; l < NumLanes; l++) open_session(l, 2);
+      ts_step = 1;
+      for (int n = 0; n < WheelEntries - 1; n++) begin
+        int side = n % 2;
+        add(n % NumLanes, 2, 2, side, ORD_LIMIT, 'h1000 + n, (side == Buy) ? n % 200 : 300 + n % 200, 1 + n % 50);
+        throttle();
+      end
+      for (int n = 0; n < WheelEntries - 1; n++) begin
+        void'(defer(n % NumLanes, 2, 2, n % 2, 'h1000 + n));
+        throttle();
+      end
+      fillers_due = due_ts(1, 15 * 1024);
+      expect_true(wheel_pending == WheelEntries - 1, "wheel one place short of full");
+      check_state("wheel one place short of full");
+
+      base = bucket_ts(bucket_of(now_ts) + 1);
+      expect_true(base + 2050 < fillers_due, "filler cancels due after the case");
+      at(base + 1000);
+      add(0, 2, 3, Buy, ORD_LIMIT, 'h10, 100, 10);
+      add(1, 2, 2, Sell, ORD_LIMIT, 'h11, 400, 10);
+      add(2, 2, 2, Sell, ORD_LIMIT, 'h12, 401, 10);
+      drain();
+      hold_output();
+      at(base + 1030);
+      seq = defer(0, 2, 3, Buy, 'h10);
+      expect_true(wheel_pending == WheelEntries, "deferral takes the last place");
+      at(base + 2050);
+      cancel(1, 2, 2, Sell, 'h11);
+      expect_kinds("cancel opening the due bucket of a full wheel", "CD/L");
+      expect_fire("cancel opening the due bucket of a full wheel", 0, 'h10, 0, base + 2048, seq);
+      cancel(2, 2, 2, Sell, 'h12);
+      expect_reject("cancel with the freed place taken again", RSN_WHEEL_FULL);
+      check_state("full wheel across the bucket");
+
+      time_event(bucket_ts(bucket_of(now_ts) + 40));
+      expect_true(last_reports == WheelEntries, "every waiting cancel fires");
+      at(now_ts + 20 * 1024);
+      cancel(2, 2, 2, Sell, 'h12);
+      expect_kinds("cancel of the order the full wheel refused", "X/L");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // FIRING THAT FREES A CLIENT ORDER ID
+    // ---------------------------------------------------------------------------
+    // Lane 1 session 5 uses ID 77 again right behind the deferral that makes the cancel of its old
+    // order due: on another instrument, on the same level, then with both directory sets full.
+    task test_review_reuse();
+      int set0 = model.key_set(1, 5, 77, 0);
+      int set1 = model.key_set(1, 5, 77, 1);
+      longint unsigned filler[8];
+      longint unsigned base;
+      longint unsigned seq;
+      string label;
+      review_traffic();
+      start_instrument(3, defer_cfg(2048));
+      start_instrument(4, open_cfg());
+      start_instrument(5, open_cfg());
+      open_session(1, 5);
+      foreach (filler[k]) begin
+        filler[k] = coid_for_sets(1, 5, set0, set1, k + 1);
+        expect_true(filler[k] != 77, "filler key differs from ID 77");
+      end
+
+      for (int round = 0; round < 3; round++) begin
+        int instrument = (round == 0) ? 4 : 3;
+        int slot;
+        longint unsigned probes;
+        amp_order entry;
+        label = $sformatf("ID 77 again on instrument %0d%s", instrument, (round == 2) ? ", sets full" : "");
+        base  = (round == 0) ? 0 : bucket_ts(bucket_of(now_ts) + 2);
+        at(base);
+        add(1, 5, 3, Buy, ORD_LIMIT, 77, 100, 10);
+        entry = model.dir_find(1, 5, 77);
+        slot  = entry.dir_slot;
+        if (round == 2) begin
+          foreach (filler[k]) add(1, 5, 5, Sell, ORD_LIMIT, filler[k], 300 + k, 10);
+          expect_true(model.ways_used(0, set0) == DirWays && model.ways_used(1, set1) == DirWays && model.cam_used[1],
+                      "both sets of ID 77 and the overflow entry of lane 1 full");
+        end
+        drain();
+
+        hold_output();
+        at(base + 100);
+        seq = defer(1, 5, 3, Buy, 77);
+        expect_true(due_ts(base, 2048) == base + 2048, "cancel due in bucket 2");
+        probes = model.dir_probes;
+        at(base + 2100);
+        add(1, 5, instrument, Buy, ORD_LIMIT, 77, 100, 20);
+        expect_kinds(label, "CA/LL");
+        expect_fire(label, 0, 77, 0, base + 2048, seq);
+        entry = model.dir_find(1, 5, 77);
+        expect_true(entry.dir_slot == slot && model.dir_probes == probes, "new order takes the way the firing freed");
+        check_state(label);
+
+        clear_instrument(instrument);
+        if (round == 2) clear_instrument(5);
+        check_state($sformatf("%s, cleared", label));
+      end
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // ADMIN COMMANDS RIGHT BEHIND A WALK
+    // ---------------------------------------------------------------------------
+    task test_review_admin_walk();
+      instr_cfg_t mrt_off = defer_cfg(15 * 1024);
+      longint unsigned entry;
+      longint unsigned mass_seq;
+      longint unsigned cancel_seq;
+      int on_instrument = 0;
+      review_traffic();
+      start_instrument(3, open_cfg());
+      start_instrument(4, defer_cfg(15 * 1024));
+      start_instrument(5, open_cfg());
+      start_instrument(6, defer_cfg(5000));
+      open_session(2, 9);
+      open_session(3, 4);
+
+      // session 2/9 holds 40 orders on instrument 3, then O on instrument 4 beside 40 of session 3/4
+      at(bucket_ts(bucket_of(now_ts) + 1));
+      for (int k = 0; k < 40; k++) add(3, 4, 4, k % 2, ORD_LIMIT, 'h400 + k, (k % 2 == Buy) ? 100 + k : 300 + k, 10);
+      for (int k = 0; k < 40; k++) add(2, 9, 3, k % 2, ORD_LIMIT, 'h300 + k, (k % 2 == Buy) ? 100 + k : 300 + k, 10);
+      add(2, 9, 4, Buy, ORD_LIMIT, 'h4FF, 90, 10);
+      entry = now_ts;
+      set_state(4, TS_HALTED);
+      foreach (model.orders[handle]) if (model.orders[handle].instrument == 4) on_instrument++;
+      expect_true(on_instrument == 41, "instrument 4 holds as many orders as the session, so the session walks");
+      mrt_off.mrt_mode = MRT_OFF;
+      drain();
+      write_shadow(4, mrt_off);
+
+      // mass cancel walking 40 orders of instrument 3 to reach O, then the commit
+      hold_output();
+      at(entry + 500);
+      mass_cancel(2, 9, 4, SIDE_BOTH);
+      expect_kinds("mass cancel of the young order", "DS/");
+      expect_summary("mass cancel of the young order", RSN_MASS_CANCEL, 0, 1, 0, 0);
+      mass_seq = last_seq;
+      admin(ADM_COMMIT, 4, TS_HALTED, 0, 0, 0);
+      expect_status("commit right behind the walk", CMT_OK);
+      check_commit_status(4, CMT_OK);
+      cancel(2, 9, 4, Buy, 'h4FF);
+      expect_reject("cancel of O after MRT went off", RSN_CANCEL_PENDING);
+      time_event(due_ts(entry, 15 * 1024) - 1);
+      expect_kinds("bucket before the due one", "/");
+      time_event(due_ts(entry, 15 * 1024));
+      expect_kinds("deferred cancel of the mass cancel", "C/L");
+      expect_fire("deferred cancel of the mass cancel", 0, 'h4FF, 0, due_ts(entry, 15 * 1024), mass_seq);
+      mass_cancel(2, 9, 3, SIDE_BOTH);
+      expect_summary("clear instrument 3", RSN_MASS_CANCEL, 40, 0, 0, 0);
+      set_state(4, TS_CONTINUOUS);
+      check_state("commit behind a mass cancel");
+
+      // a purge that leaves an order elsewhere, with a STATE and a BUCKET_SHIFT right behind it
+      add(2, 9, 5, Buy, ORD_LIMIT, 'h500, 100, 10);
+      drain();
+      hold_output();
+      halt_and_purge(4);
+      expect_kinds("purge of 40 orders", {"M", repeat_letter("C", 40), "/S", repeat_letter("L", 40)});
+      set_state(4, TS_CONTINUOUS);
+      expect_kinds("state change right behind the purge", "M/S");
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_status("bucket shift right behind the purge, another order resting", CMT_BOOK_NOT_EMPTY);
+      add(3, 4, 4, Buy, ORD_LIMIT, 'h480, 100, 10);
+      expect_kinds("add right behind the restart", "A/L");
+      cancel(3, 4, 4, Buy, 'h480);
+      cancel(2, 9, 5, Buy, 'h500);
+      check_state("state behind a purge");
+
+      // a purge that empties the book
+      for (int k = 0; k < 20; k++) add(3, 4, 4, k % 2, ORD_LIMIT, 'h440 + k, (k % 2 == Buy) ? 100 + k : 300 + k, 10);
+      drain();
+      hold_output();
+      halt_and_purge(4);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_status("bucket shift right behind the purge that emptied the book", CMT_OK);
+      set_state(4, TS_CONTINUOUS);
+      expect_kinds("state change behind the bucket shift", "M/S");
+      check_state("bucket shift behind a purge");
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 10);
+      expect_status("bucket shift back to 10", CMT_OK);
+
+      // a purge of an order whose cancel waits
+      add(2, 9, 6, Sell, ORD_LIMIT, 'h600, 300, 10);
+      entry = now_ts;
+      cancel_seq = defer(2, 9, 6, Sell, 'h600);
+      drain();
+      hold_output();
+      halt_and_purge(6);
+      expect_kinds("purge of an order with a deferred cancel", "MC/SL");
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_status("bucket shift right behind the purge, a cancel waiting", CMT_WHEEL_NOT_EMPTY);
+      time_event(due_ts(entry, 5000));
+      expect_kinds("deferred cancel after the purge", "Z/");
+      expect_fire("deferred cancel after the purge", 0, 'h600, 1, due_ts(entry, 5000), cancel_seq);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 11);
+      expect_status("bucket shift with the wheel empty", CMT_OK);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 10);
+      expect_status("bucket shift back to 10", CMT_OK);
+      check_state("bucket shift behind a purge with a cancel waiting");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // DWELL CHANGED WHILE A CANCEL WAITS
+    // ---------------------------------------------------------------------------
+    task test_review_dwell();
+      longint unsigned base;
+      longint unsigned seq;
+      review_defer_setup();
+
+      // raised from 1,024 to 15,360 ns: due in bucket 1, made due by an add, then by a time event
+      for (int round = 0; round < 2; round++) begin
+        string label = $sformatf("raised dwell, %s in bucket 1", (round == 0) ? "add" : "time event");
+        base = (round == 0) ? 0 : bucket_ts(bucket_of(now_ts) + 2);
+        at(base);
+        add(0, 1, 3, Buy, ORD_LIMIT, 'h10 + round, 100, 10);
+        at(base + 100);
+        seq = defer(0, 1, 3, Buy, 'h10 + round);
+        expect_true(due_ts(base, 1024) == base + 1024 && due_ts(base, 15 * 1024) == base + 15 * 1024,
+                    "due in bucket 1 under the old dwell, 15 under the new");
+        set_state(3, TS_HALTED);
+        commit(3, defer_cfg(15 * 1024), CMT_OK);
+        hold_output();
+        if (round == 0) begin
+          at(base + 1030);
+          add(1, 1, 7, Sell, ORD_LIMIT, 'h20, 300, 10);
+          expect_kinds(label, "CA/LL");
+        end else begin
+          time_event(base + 1024);
+          expect_kinds(label, "C/L");
+        end
+        expect_fire(label, 0, 'h10 + round, 0, base + 1024, seq);
+        if (round == 0) cancel(1, 1, 7, Sell, 'h20);
+        check_state(label);
+        commit(3, defer_cfg(1024), CMT_OK);
+        set_state(3, TS_CONTINUOUS);
+      end
+
+      // lowered from 15,360 to 1,024 ns: the cancel still waits for bucket 15
+      set_state(3, TS_HALTED);
+      commit(3, defer_cfg(15 * 1024), CMT_OK);
+      set_state(3, TS_CONTINUOUS);
+      base = bucket_ts(bucket_of(now_ts) + 2);
+      at(base);
+      add(0, 1, 3, Sell, ORD_LIMIT, 'h30, 300, 10);
+      at(base + 100);
+      seq = defer(0, 1, 3, Sell, 'h30);
+      set_state(3, TS_HALTED);
+      commit(3, defer_cfg(1024), CMT_OK);
+      hold_output();
+      time_event(base + 1024);
+      expect_kinds("lowered dwell, bucket 1", "/");
+      time_event(base + 15 * 1024 - 1);
+      expect_kinds("lowered dwell, end of bucket 14", "/");
+      time_event(base + 15 * 1024);
+      expect_kinds("lowered dwell, bucket 15", "C/L");
+      expect_fire("lowered dwell", 0, 'h30, 0, base + 15 * 1024, seq);
+      check_state("lowered dwell");
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // WALKS OVER ADJACENT ORDERS OF ONE LEVEL
+    // ---------------------------------------------------------------------------
+    task test_review_level();
+      int unsigned quantities[$];
+      int unsigned mine[$];
+      longint unsigned coids[$];
+      longint unsigned total;
+      longint unsigned seq;
+      real per_cancel;
+      int purge_size[2] = '{20, 40};
+      longint unsigned purge_cycles[2];
+      string walk_name[2] = '{"session", "level"};
+      review_traffic();
+      start_instrument(6, open_cfg());
+      start_instrument(7, open_cfg());
+      open_session(0, 1);
+      open_session(1, 1);
+
+      // purge of one level of 20 orders from two sessions, then of 40 for the cost of each further order
+      foreach (purge_size[round]) begin
+        string label = $sformatf("purge of one level of %0d orders", purge_size[round]);
+        quantities.delete();
+        coids.delete();
+        total = 0;
+        for (int k = 0; k < purge_size[round]; k++) begin
+          add(k % 2, 1, 6, Buy, ORD_LIMIT, 'h500 + 'h100 * round + k, 100, 10 + k);
+          quantities.push_back(10 + k);
+          coids.push_back('h500 + 'h100 * round + k);
+          total += 10 + k;
+        end
+        drain();
+        hold_output();
+        halt_and_purge(6);
+        seq = last_seq;
+        expect_kinds(label, {"M", repeat_letter("C", purge_size[round]), "/S", repeat_letter("L", purge_size[round])});
+        expect_walk(label, coids);
+        expect_level_steps(label, 1, purge_size[round], total, quantities);
+        drain();
+        purge_cycles[round] = done_cycle[seq] - accept_cycle[seq];
+        set_state(6, TS_CONTINUOUS);
+        check_state(label);
+      end
+      per_cancel = real'(purge_cycles[0]) / real'(purge_size[0]);
+      if (!pressure) $display("MEASURE review_purge_level_cycles_per_order %.2f", per_cancel);
+      per_cancel = real'(purge_cycles[1] - purge_cycles[0]) / real'(purge_size[1] - purge_size[0]);
+      if (!pressure) $display("MEASURE review_purge_level_cycles_per_further_order %.2f", per_cancel);
+
+      // mass cancel of every other order of a level, walked by the session list, then by the level
+      foreach (walk_name[round]) begin
+        string label = $sformatf("mass cancel of alternate orders, %s walk", walk_name[round]);
+        longint unsigned c = 'h600 + 'h40 * round;
+        quantities.delete();
+        mine.delete();
+        coids.delete();
+        total = 0;
+        for (int k = 0; k < 20; k++) begin
+          add(k % 2, 1, 6, Sell, ORD_LIMIT, c + k, 300, 10 + k);
+          total += 10 + k;
+          if (k % 2 == 0) begin
+            mine.push_back(10 + k);
+            coids.push_back(c + k);
+          end
+        end
+        if (round == 1) for (int k = 0; k < 11; k++) add(0, 1, 7, Buy, ORD_LIMIT, c + 'h20 + k, 100 + k, 10);
+        drain();
+        hold_output();
+        mass_cancel(0, 1, 6, SIDE_BOTH);
+        seq = last_seq;
+        expect_kinds(label, {repeat_letter("C", 10), "S/", repeat_letter("L", 10)});
+        expect_walk(label, coids);
+        expect_summary(label, RSN_MASS_CANCEL, 10, 0, 0, 0);
+        expect_level_steps(label, 0, 20, total, mine);
+        drain();
+        per_cancel = real'(done_cycle[seq] - accept_cycle[seq]) / 10.0;
+        if (!pressure)
+          $display("MEASURE review_alternate_%s_walk_cycles_per_cancel %.2f", walk_name[round], per_cancel);
+        mass_cancel(1, 1, 6, SIDE_BOTH);
+        expect_summary("clear the other session's orders", RSN_MASS_CANCEL, 10, 0, 0, 0);
+        if (round == 1) mass_cancel(0, 1, 7, SIDE_BOTH);
+        check_state(label);
+      end
+    endtask
+
+    // ===========================================================================
     // RANDOM TRAFFIC
     // ===========================================================================
     order_ref_t recent[$];
@@ -3467,6 +3920,7 @@ package amp_book_pkg;
       if (!$value$plusargs("events=%d", random_events)) random_events = 4000;
       keep_going = $test$plusargs("keep_going");
       verbose = $test$plusargs("verbose");
+      pressure = $test$plusargs("pressure");
       stall_bursts = 1'b0;
       void'($urandom(seed));
       $display("book test %s, seed %0d, %0d instruments, %0d orders", test_name, seed, NumInstruments, NumOrders);
@@ -3506,6 +3960,12 @@ package amp_book_pkg;
         "dr12": test_dr12();
         "random_walks": test_random_walks("busy");
         "random_walks_fast": test_random_walks("fast");
+        "review_bucket": test_review_bucket();
+        "review_bucket_full": test_review_bucket_full();
+        "review_reuse": test_review_reuse();
+        "review_admin_walk": test_review_admin_walk();
+        "review_dwell": test_review_dwell();
+        "review_level": test_review_level();
         default: abort($sformatf("unknown test %s", test_name));
       endcase
 

@@ -181,3 +181,21 @@ TESTS += book_relocate
 book_relocate_TOP  := amp_book_tb
 book_relocate_F    := dv/book/book_tb.f
 book_relocate_ARGS := +seed=16 +test=relocate
+
+# Review cases, each also under output backpressure
+define book_review_test
+TESTS += book_review_$(1) book_review_$(1)_bp
+book_review_$(1)_TOP     := amp_book_tb
+book_review_$(1)_F       := dv/book/book_tb.f
+book_review_$(1)_ARGS    := +seed=$(2) +test=review_$(1)
+book_review_$(1)_bp_TOP  := amp_book_tb
+book_review_$(1)_bp_F    := dv/book/book_tb.f
+book_review_$(1)_bp_ARGS := +seed=$(3) +test=review_$(1) +pressure
+endef
+
+$(eval $(call book_review_test,bucket,51,52))
+$(eval $(call book_review_test,bucket_full,53,54))
+$(eval $(call book_review_test,reuse,55,56))
+$(eval $(call book_review_test,admin_walk,57,58))
+$(eval $(call book_review_test,dwell,59,60))
+$(eval $(call book_review_test,level,61,62))
