@@ -58,11 +58,31 @@ module amp_core_hc_sva
     decided_valid && e.action == ACT_DEFER |->
     e.vev.cfg.mrt_mode == MRT_DEFER && !e.eligible && age < ts_t'(e.vev.cfg.dwell));
 
-  // The age is taken at the decision from the event time and the stored entry time.
+  // The age is taken at the decision from the event time and the stored entry time. A firing
+  // is held to the dwell in force when its cancel was deferred, which a later commit may have
+  // changed, so the deferral's dwell is kept by the order's entry sequence number.
+  logic   fires;
+  dwell_t deferral_dwell[seq_t];
+
+  assign fires = e.op == OP_HCANCEL && e.hc_kind == HC_FIRE;
+
+  always @(posedge clk) begin
+    if (rst_n && decided_valid && e.action == ACT_DEFER) begin
+      deferral_dwell[e.rec.entry_seq] = e.vev.cfg.dwell;
+    end
+  end
+
   a_cancel_old_enough :
   assert property (@(posedge clk) disable iff (!rst_n)
-    decided_valid && cancels && !forced && e.vev.cfg.mrt_mode != MRT_OFF |->
+    decided_valid && cancels && !forced && !fires && e.vev.cfg.mrt_mode != MRT_OFF |->
     e.vev.ev.ts >= e.rec.entry_ts && age >= ts_t'(e.vev.cfg.dwell));
+
+  a_fire_old_enough :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decided_valid && cancels && fires |->
+    deferral_dwell.exists(
+      e.rec.entry_seq
+  ) && e.vev.ev.ts >= e.rec.entry_ts && age >= ts_t'(deferral_dwell[e.rec.entry_seq]));
 
   // ---------------------------------------------------------------------------
   // PORT SLOTS
