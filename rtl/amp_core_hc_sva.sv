@@ -68,7 +68,7 @@ module amp_core_hc_sva
 
   always @(posedge clk) begin
     if (rst_n && decided_valid && e.action == ACT_DEFER) begin
-      deferral_dwell[e.rec.entry_seq] <= e.vev.cfg.dwell;
+      deferral_dwell[e.rec.entry_seq] = e.vev.cfg.dwell;
     end
   end
 

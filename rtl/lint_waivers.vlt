@@ -13,3 +13,7 @@ lint_off -rule UNUSEDPARAM -file "*/amp_pkg.sv" -match "*'MdBeats'*"
 // The stream checker of the sequencer's assertions and proofs takes whole records and reads only
 // the fields it checks.
 lint_off -rule UNUSEDSIGNAL -file "*/amp_seq_stream_check.sv"
+
+// The cancel checker keeps each deferral's dwell in an associative array, which takes no
+// nonblocking write; the assertions read it only on later edges.
+lint_off -rule BLKSEQ -file "*/amp_core_hc_sva.sv" -match "*deferral_dwell*"
