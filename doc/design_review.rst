@@ -62,7 +62,8 @@ First review
      - Raising the dwell advances the instrument's MRT epoch, which makes every
        level read as all ones; the bucket shift changes only by sequenced admin
        command with the book and wheel empty.
-     - ``instr_commit``, ``book_dwell``; the mass-cancel half not yet written (mass cancel not built)
+     - ``instr_commit``, ``book_dwell``, ``book_walks``, ``book_defer``,
+       ``top_shift_wheel``
    * - DR-7
      - Back-to-back cancels of adjacent orders of one session read stale session
        links and leave the list pointing at freed handles.
@@ -74,7 +75,7 @@ First review
      - STP cancel-resting cancels an order younger than its dwell.
      - serious
      - Where the resting order is ineligible, STP cancels the aggressor instead.
-     - not yet written (STP not built)
+     - ``core_stp``, ``book_stp``, ``top_stp_mrt``, the STP assertions of the match core
    * - DR-9
      - With rank ``(lane - seq) mod 8`` two lanes that always tie always release in
        the same order.
@@ -100,7 +101,7 @@ First review
      - serious
      - Walk the shorter of the session list and the instrument's queues; the bound
        is stated.
-     - not yet written (mass cancel not built)
+     - ``book_dr12``, ``walk_choice``, ``walk_rate``
    * - DR-13
      - Lane rejects merged at timing-dependent places shift every later report
        number.
@@ -111,7 +112,7 @@ First review
      - A mass cancel defers an order that already has a deferred cancel.
      - minor
      - Such orders are skipped and counted in the summary.
-     - not yet written (defer mode not built)
+     - ``book_walks``, ``top_mass_pending``
    * - DR-15
      - With 1,024 ns buckets and a 1,536 ns dwell, a bit was cleared one bucket early
        and an order was cancelled at 1,025 ns old.
@@ -194,4 +195,90 @@ Second review
      - A mass cancel of all instruments carried only one instrument's MRT settings.
      - serious
      - Walks read each order's live instrument settings.
-     - not yet written (mass cancel not built)
+     - ``book_walks``, ``core_walk``
+
+Third review
+============
+
+The deferred cancels, walks, self-trade prevention and directory relocation
+were reviewed before their integration by a reviewer who had no part in them
+and worked from the requirements and the plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR-1
+     - A deferral still in the book stages when the next event opens its due
+       bucket is pushed after the drain and fires a wheel turn late.
+     - serious
+     - The drain waits until no older event can still push or start a walk.
+     - ``book_review_bucket``, ``book_review_bucket_full`` (each also under
+       backpressure)
+   * - TR-2
+     - A firing deletes its directory entry only in stage 6, so a new order with
+       the same client order ID right behind it is rejected as a duplicate.
+     - serious
+     - An event that uses the directory waits until every cancel by handle has
+       passed the lookup stages.
+     - ``book_review_reuse``
+   * - TR-3
+     - A relocation probe reads sets whose insert or delete is still pending.
+     - serious
+     - The probe runs in stage 3, after the insert or delete of the event ahead;
+       cancels by handle are fenced as in TR-2; a set that the previous lookup
+       used is never a target.
+     - ``dir_relocate``, ``book_turnover``
+   * - TR-4
+     - A resident moved for an add that does not rest stays in its old way too.
+     - serious
+     - The move writes the new way and clears the old one during the probe.
+     - ``book_relocate``, ``dir_churn``
+   * - TR-5
+     - An admin command takes effect while an earlier walk passes over orders.
+     - serious
+     - The walking event holds the engine, and instrument control sees the book
+       busy, until the walk's last cancel has left the stages.
+     - ``book_review_admin_walk``
+   * - TR-7
+     - After 256 commits that raise the dwell, the MRT epoch wraps to a level's
+       stored epoch and a clear bitmap lets a mass cancel skip a young order.
+     - serious
+     - Mass cancels check every order's entry time in the book stages, where the
+       comparison costs nothing, so a stale bitmap cannot cancel a young order.
+     - ``book_walks``, the cancel assertions of the match core
+   * - TR-8
+     - Cancels by handle on one instrument cannot run at one per issue slot.
+     - minor
+     - None needed: the next cancel reads links and its level one cycle after the
+       older one writes them, so consecutive cancels need no interlock.
+     - ``core_hc_stream``, ``book_review_level``
+   * - TR-9
+     - A commit that raises the dwell while a cancel waits leaves the firing time
+       undefined.
+     - minor
+     - The dwell in force at deferral governs, as the specification now says.
+     - ``book_review_dwell``
+   * - TR-10
+     - Eligibility with MRT off and a non-zero dwell was undefined, so STP could
+       cancel either order.
+     - minor
+     - Every order is eligible with MRT off.
+     - ``core_stp``, ``top_stp_modes``
+   * - TR-11
+     - A FOK stopped by STP had two possible reasons.
+     - minor
+     - FOK_KILL.
+     - ``core_stp``
+   * - TR-12
+     - The release bound counted the hold window twice.
+     - minor
+     - The specification's bound is 16 cycles after both release conditions hold,
+       while the engine takes events.
+     - ``seq_latency``
+
