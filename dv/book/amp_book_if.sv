@@ -25,4 +25,6 @@ interface amp_book_if (
   logic                          dir_relocated;
   count_t                        live_orders;
   logic                          sweep_done;
+  logic                          core_take;
+  seq_t                          core_seq;
 endinterface

@@ -3391,6 +3391,7 @@ package amp_book_pkg;
       forever begin
         @(posedge vif.clk);
         monitor_step();
+        sample_cycle();
         driver_step();
         watchdog_step();
         cycle++;
@@ -3414,6 +3415,10 @@ package amp_book_pkg;
       if (vif.count.reject) count_rejects++;
       if (vif.dir_relocated) count_relocations++;
     endtask
+
+    // measurements of an extended environment, in the monitor's cycle
+    virtual function void sample_cycle();
+    endfunction
 
     task driver_step();
       if (!vif.rst_n) begin
@@ -3444,6 +3449,11 @@ package amp_book_pkg;
                         idle_cycles, ev_queue.size(), owed.size()));
       end
       if (cycle > max_cycles) abort($sformatf("watchdog: the test did not end in %0d cycles", max_cycles));
+    endtask
+
+    // tests of an extended environment
+    virtual task run_extra(string name, output bit found);
+      found = 1'b0;
     endtask
 
     task run();
@@ -3497,7 +3507,11 @@ package amp_book_pkg;
         "dr12": test_dr12();
         "random_walks": test_random_walks("busy");
         "random_walks_fast": test_random_walks("fast");
-        default: abort($sformatf("unknown test %s", test_name));
+        default: begin
+          bit found;
+          run_extra(test_name, found);
+          if (!found) abort($sformatf("unknown test %s", test_name));
+        end
       endcase
 
       check_state("end");

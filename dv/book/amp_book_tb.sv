@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 
 module amp_book_tb;
-  import amp_book_pkg::*;
+  import amp_book_core_pkg::*;
 
   logic clk;
 
@@ -40,7 +40,10 @@ module amp_book_tb;
       .sweep_done            (bus.sweep_done)
   );
 
-  amp_book_env env;
+  assign bus.core_take = u_engine.u_match_core.vev_valid && u_engine.u_match_core.vev_ready;
+  assign bus.core_seq  = u_engine.u_match_core.vev.ev.seq;
+
+  amp_book_core_env env;
 
   initial begin
     env = new(bus);

@@ -2,4 +2,5 @@
 dv/model/amp_ref_model.sv
 dv/book/amp_book_if.sv
 dv/book/amp_book_pkg.sv
+dv/book/amp_book_core_pkg.sv
 dv/book/amp_book_tb.sv

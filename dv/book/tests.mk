@@ -181,3 +181,45 @@ TESTS += book_relocate
 book_relocate_TOP  := amp_book_tb
 book_relocate_F    := dv/book/book_tb.f
 book_relocate_ARGS := +seed=16 +test=relocate
+
+# Directed match-core cases, with an always-ready consumer and no gaps between events
+BOOK_CORE_TESTS := basic fills types replace mrt wrap dr3 dr7 sets cross_after stp
+
+define book_core_test
+TESTS += book_core_$(1)
+book_core_$(1)_TOP  := amp_book_tb
+book_core_$(1)_F    := dv/book/book_tb.f
+book_core_$(1)_ARGS := +seed=1 +test=core_$(1) +ready=100 +gap=0
+endef
+
+$(foreach name,$(BOOK_CORE_TESTS),$(eval $(call book_core_test,$(name))))
+
+TESTS += book_core_random
+book_core_random_TOP  := amp_book_tb
+book_core_random_F    := dv/book/book_tb.f
+book_core_random_ARGS := +seed=1 +test=core_random +events=3000 +ready=70 +gap=0
+
+TESTS += book_core_random_small
+book_core_random_small_TOP  := amp_book_tb
+book_core_random_small_F    := dv/book/book_tb_proof.f
+book_core_random_small_ARGS := +seed=2 +test=core_random +events=3000 +ready=70 +gap=0
+
+TESTS += book_core_reset
+book_core_reset_TOP  := amp_book_tb
+book_core_reset_F    := dv/book/book_tb.f
+book_core_reset_ARGS := +seed=3 +test=core_reset +ready=80 +gap=0
+
+TESTS += book_core_throughput
+book_core_throughput_TOP  := amp_book_tb
+book_core_throughput_F    := dv/book/book_tb.f
+book_core_throughput_ARGS := +seed=1 +test=core_throughput +events=4000
+
+TESTS += book_core_latency
+book_core_latency_TOP  := amp_book_tb
+book_core_latency_F    := dv/book/book_tb.f
+book_core_latency_ARGS := +seed=1 +test=core_latency
+
+TESTS += book_core_stp_rate
+book_core_stp_rate_TOP  := amp_book_tb
+book_core_stp_rate_F    := dv/book/book_tb.f
+book_core_stp_rate_ARGS := +seed=1 +test=core_stp_rate
