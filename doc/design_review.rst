@@ -40,7 +40,7 @@ First review
      - serious
      - One RAM per way; entries written only for resting orders and deleted only
        after every check passes.
-     - ``dir_delete``, ``book_deletes``, ``core_dr3``
+     - ``dir_delete``, ``book_deletes``, ``book_core_dr3``
    * - DR-4
      - A commit checked while an earlier order was still in the book stages gave an
        outcome that depended on backpressure.
@@ -69,7 +69,7 @@ First review
      - serious
      - Every session-list access happens in one session unit that finishes each
        update before the next.
-     - ``store_sessions``, ``core_dr7``, ``book_sessions``
+     - ``store_sessions``, ``book_core_dr7``, ``book_sessions``
    * - DR-8
      - STP cancel-resting cancels an order younger than its dwell.
      - serious
@@ -117,7 +117,7 @@ First review
        and an order was cancelled at 1,025 ns old.
      - minor
      - Bit k is cleared only when ``(k - 1) * bucket + 1 >= dwell``.
-     - ``core_mrt``, ``book_dwell``, and the bitmap assertion of the match core
+     - ``book_core_mrt``, ``book_dwell``, and the bitmap assertion of the match core
    * - DR-16
      - The RAM budget was understated.
      - minor
@@ -137,7 +137,7 @@ First review
      - Latency margin to the 48-cycle target is thin.
      - minor
      - None needed; every stage on the path is counted.
-     - ``top_perf_latency``, ``core_latency``
+     - ``top_perf_latency``, ``book_core_latency``
 
 Second review
 =============

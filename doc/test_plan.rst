@@ -50,13 +50,17 @@ Areas
      - free list and session lists against queue models, occupancy and best
        prices against a model, level search, read-as-zero after reset
    * - match core and book
-     - ``core_*`` (15), ``book_*`` (25)
+     - ``book_*`` (54), ``core_*`` (4)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
-       DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, random
-       traffic with backpressure, throughput and fill rate, a book near 32,768
-       orders turning over until 50 adds found both sets full, and directory
-       moves by crossing adds
+       DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
+       order at every gap behind a cancel or replace, crossing random traffic
+       with backpressure at full and at proof size, throughput, latency and fill
+       rate at the engine and at the match core input, self-trade prevention in
+       every mode with each event's items also written out by hand, a book near
+       32,768 orders turning over until 50 adds found both sets full, and
+       directory moves by crossing adds. The ``core_*`` tests drive deferred
+       cancels and the timer wheel with expected values written by hand.
    * - publisher and registers
      - ``pub_*``, ``csr_*`` (8)
      - byte layouts of both streams, the reject merge between events, numbering,

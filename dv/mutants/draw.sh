@@ -51,9 +51,9 @@ test_for() {
     amp_seq_liveness.sv) echo seq_random_timeouts ;;
     amp_seq_time_point.sv) echo seq_time_events ;;
     amp_sequencer.sv | amp_seq_select.sv) echo seq_merge_random ;;
-    amp_mrt.sv) echo core_mrt ;;
-    amp_core_fill.sv) echo core_fills ;;
-    amp_match_core.sv | amp_engine.sv | amp_core_*) echo core_random ;;
+    amp_mrt.sv) echo book_core_mrt ;;
+    amp_core_fill.sv) echo book_core_fills ;;
+    amp_match_core.sv | amp_engine.sv | amp_core_*) echo book_core_random ;;
   esac
 }
 
