@@ -3853,6 +3853,7 @@ package amp_book_pkg;
       forever begin
         @(posedge vif.clk);
         monitor_step();
+        sample_cycle();
         driver_step();
         watchdog_step();
         cycle++;
@@ -3876,6 +3877,10 @@ package amp_book_pkg;
       if (vif.count.reject) count_rejects++;
       if (vif.dir_relocated) count_relocations++;
     endtask
+
+    // measurements of an extended environment, in the monitor's cycle
+    virtual function void sample_cycle();
+    endfunction
 
     task driver_step();
       if (!vif.rst_n) begin
@@ -3906,6 +3911,11 @@ package amp_book_pkg;
                         idle_cycles, ev_queue.size(), owed.size()));
       end
       if (cycle > max_cycles) abort($sformatf("watchdog: the test did not end in %0d cycles", max_cycles));
+    endtask
+
+    // tests of an extended environment
+    virtual task run_extra(string name, output bit found);
+      found = 1'b0;
     endtask
 
     task run();
@@ -3966,7 +3976,11 @@ package amp_book_pkg;
         "review_admin_walk": test_review_admin_walk();
         "review_dwell": test_review_dwell();
         "review_level": test_review_level();
-        default: abort($sformatf("unknown test %s", test_name));
+        default: begin
+          bit found;
+          run_extra(test_name, found);
+          if (!found) abort($sformatf("unknown test %s", test_name));
+        end
       endcase
 
       check_state("end");

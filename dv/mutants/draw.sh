@@ -58,10 +58,10 @@ test_for() {
     amp_mrt_wheel.sv) echo wheel_random ;;
     amp_core_walk.sv) echo walk_scopes ;;
     amp_core_hc.sv) echo core_walk ;;
-    amp_core_stp.sv) echo core_stp ;;
-    amp_mrt.sv) echo core_mrt ;;
-    amp_core_fill.sv) echo core_fills ;;
-    amp_match_core.sv | amp_engine.sv | amp_core_*) echo core_random ;;
+    amp_core_stp.sv) echo book_core_stp ;;
+    amp_mrt.sv) echo book_core_mrt ;;
+    amp_core_fill.sv) echo book_core_fills ;;
+    amp_match_core.sv | amp_engine.sv | amp_core_*) echo book_core_random ;;
   esac
 }
 
