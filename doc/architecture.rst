@@ -147,12 +147,26 @@ Minimum resting time
 
 Engine time is the timestamp of the event being executed. A bucket is
 engine time shifted right by the bucket shift. Each level keeps a 16-bit
-bitmap of buckets that may still hold ineligible orders, stamped with the
-bucket of its last update and realigned on every access. Bit ``k`` is
-cleared only when ``(k - 1) * bucket + 1 >= dwell``, because the youngest
-order of a bucket entered at its last nanosecond. A commit that raises the
-dwell or turns MRT on advances the instrument's MRT epoch, and a level record
-with an old epoch reads as all ones.
+bitmap of the buckets its orders entered in, stamped with the bucket of its
+last update. Bit ``k`` stands for bucket ``stamp - k``. Every access realigns
+the record to the event's bucket by shifting it by the bucket distance, and a
+distance of 16 or more clears it. An entering or requeued order sets bit 0.
+The stamp keeps 16 bits of the bucket, so a distance can alias, but that only
+leaves extra bits set.
+
+The bitmap does not depend on the dwell, which is applied when the bitmap
+is read. Bit ``k`` can hold an ineligible order only while
+``(k - 1) * bucket + 1 < dwell``, because the youngest order of a bucket
+entered at its last nanosecond. Commit and the bucket-shift command store the
+first bit that fails this test for the instrument's live dwell and shift, and
+a level is clear when no bit below it is set. A commit therefore never has to
+touch the level records, whatever it does to the dwell or the mode.
+
+A cancel by handle of a mass cancel is judged by its order's entry time in
+stage 5, because the order's level record arrives only in stage 6. If that
+record, realigned to the mass cancel's bucket and masked by the instrument's
+live settings, is clear, stage 6 turns a deferral or a kept order into a
+cancel.
 
 The timer wheel has 16 slots, each a FIFO list in a pool of 4,096 entries
 held in RAM with its own free list. Slot heads, tails and counts are flops.

@@ -53,8 +53,6 @@ module amp_core_stage_lookup
     output level_mrt_t                             mrt_new_stored,
     output logic                                   mrt_new_occupied,
     output bucket_stamp_t                          mrt_new_stamp,
-    output logic          [                   4:0] mrt_new_clear_from,
-    output logic          [        EpochWidth-1:0] mrt_new_epoch,
     input  level_mrt_t                             mrt_new_aligned,
 
     // deferred cancels
@@ -191,14 +189,12 @@ module amp_core_stage_lookup
   // ---------------------------------------------------------------------------
   // STAGE 3: DIRECTORY RESPONSE AND ORDER READS
   // ---------------------------------------------------------------------------
-  assign order_rd_en        = (order_read_3 && dir_resp_valid && dir_resp.hit) || by_handle[3];
-  assign order_rd_addr      = by_handle[3] ? event_q[3].dir.handle : dir_resp.handle;
+  assign order_rd_en      = (order_read_3 && dir_resp_valid && dir_resp.hit) || by_handle[3];
+  assign order_rd_addr    = by_handle[3] ? event_q[3].dir.handle : dir_resp.handle;
 
-  assign mrt_new_stored     = mrt_rdata;
-  assign mrt_new_occupied   = ptr_rd_occupied;
-  assign mrt_new_stamp      = event_q[3].stamp;
-  assign mrt_new_clear_from = event_q[3].vev.cfg.mrt_clear_from;
-  assign mrt_new_epoch      = event_q[3].vev.cfg.mrt_epoch;
+  assign mrt_new_stored   = mrt_rdata;
+  assign mrt_new_occupied = ptr_rd_occupied;
+  assign mrt_new_stamp    = event_q[3].stamp;
 
   always_comb begin
     event_d[3] = event_q[3];

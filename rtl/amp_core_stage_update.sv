@@ -24,9 +24,12 @@ module amp_core_stage_update
     output level_mrt_t                     mrt_old_stored,
     output logic                           mrt_old_occupied,
     output bucket_stamp_t                  mrt_old_stamp,
-    output logic          [           4:0] mrt_old_clear_from,
-    output logic          [EpochWidth-1:0] mrt_old_epoch,
     input  level_mrt_t                     mrt_old_aligned,
+    output level_mrt_t                     mrt_mass_stored,
+    output logic                           mrt_mass_occupied,
+    output bucket_stamp_t                  mrt_mass_stamp,
+    output logic          [MrtBuckets-1:0] mrt_mass_live_mask,
+    input  logic                           mrt_mass_clear,
 
     // level writes
     output logic        level_wr_en,
@@ -106,8 +109,6 @@ module amp_core_stage_update
   logic         done_q;  // fill loop result captured
   fill_result_t result_q;
 
-  assign event_6 = event_q[0];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < UpdateStages; k++) begin
@@ -149,12 +150,40 @@ module amp_core_stage_update
   end
 
   // ---------------------------------------------------------------------------
+  // STAGE 6: MASS CANCEL BY LEVEL BITMAP
+  // ---------------------------------------------------------------------------
+  // The order's level arrives only in stage 6, so stage 5 judges a mass
+  // cancel's order by entry time alone and a clear level bitmap turns a
+  // deferral or a kept order into a cancel here. A cancel by handle never
+  // waits in stage 6, so the level is used as read.
+  logic mass_blocked;
+  logic mass_bitmap_eligible;
+
+  assign mrt_mass_stored = mrt_rdata;
+  assign mrt_mass_occupied = ptr_rd_occupied;
+  assign mrt_mass_stamp = event_q[0].stamp;
+  assign mrt_mass_live_mask = mrt_read_mask(event_q[0].vev.cfg.mrt_clear_from);
+
+  assign mass_blocked = valid_q[0] && event_q[0].op == OP_HCANCEL && event_q[0].hc_kind == HC_MASS &&
+                        (event_q[0].hc_count == WALK_COUNT_DEFERRED ||
+                         event_q[0].hc_count == WALK_COUNT_KEPT);
+  assign mass_bitmap_eligible = mass_blocked && mrt_mass_clear;
+
+  always_comb begin
+    event_6 = event_q[0];
+    if (mass_bitmap_eligible) begin
+      event_6.action   = ACT_CANCEL;
+      event_6.hc_count = WALK_COUNT_CANCELLED;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // STAGE 6: FILL LOOP HANDOFF
   // ---------------------------------------------------------------------------
   logic to_fill;
 
-  assign to_fill = valid_q[0] && (event_6.action == ACT_FILL_NEW ||
-                                  event_6.action == ACT_FILL_REPLACE);
+  assign to_fill = valid_q[0] && (event_q[0].action == ACT_FILL_NEW ||
+                                  event_q[0].action == ACT_FILL_REPLACE);
   assign advance = !(to_fill && !done_q);
   assign fill_go = to_fill && fresh_q;
 
@@ -277,11 +306,9 @@ module amp_core_stage_update
     end
   end
 
-  assign mrt_old_stored     = old_mrt_held_q;
-  assign mrt_old_occupied   = old_occupied_held_q;
-  assign mrt_old_stamp      = event_q[1].stamp;
-  assign mrt_old_clear_from = event_q[1].vev.cfg.mrt_clear_from;
-  assign mrt_old_epoch      = event_q[1].vev.cfg.mrt_epoch;
+  assign mrt_old_stored   = old_mrt_held_q;
+  assign mrt_old_occupied = old_occupied_held_q;
+  assign mrt_old_stamp    = event_q[1].stamp;
 
   always_comb begin
     update_7               = update_q[1];

@@ -259,7 +259,6 @@ module amp_instr_admin
   commit_status_e shift_status;
   logic           shape_changed;
   logic           shift_in_range;
-  logic           epoch_advance;
   commit_status_e status_q;
 
   assign shift_in_range = cmd_shift >= BucketShiftMin && cmd_shift <= BucketShiftMax;
@@ -317,10 +316,6 @@ module amp_instr_admin
       shift_status = CMT_OK;
     end
   end
-
-  // A raised dwell or MRT turned on makes every level bitmap of the instrument read as full.
-  assign epoch_advance = shadow_q.dwell > live_q.cfg.dwell
-      || (live_q.cfg.mrt_mode == MRT_OFF && shadow_q.mrt_mode != MRT_OFF);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,6 +433,11 @@ module amp_instr_admin
     end
   end
 
+  // the live entry is captured whole, its derived fields are not needed
+  logic live_derived_unused;
+
+  assign live_derived_unused = ^live_q.derived;
+
   // The dividers start the cycle after PREPARE, once the span and shift are registered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,7 +476,6 @@ module amp_instr_admin
   assign commit_wr_derived.lot_recip = lot_quotient[QtyWidth] ? '1
       : lot_quotient[LotRecipWidth-1:0];
   assign commit_wr_derived.mrt_clear_from = clear_from_q;
-  assign commit_wr_derived.mrt_epoch = live_q.derived.mrt_epoch + EpochWidth'(epoch_advance);
 
   assign state_wr_en = state_q == ST_STATE_WRITE && status_q == CMT_OK;
 

@@ -37,7 +37,6 @@ package amp_instr_pkg;
     logic [TickRecipWidth-1:0] tick_recip;      // 2^(fraction + shift) / tick
     logic [LotRecipWidth-1:0]  lot_recip;       // 2^32 / lot, saturated
     logic [ClearFromWidth-1:0] mrt_clear_from;
-    logic [EpochWidth-1:0]     mrt_epoch;
   } instr_derived_t;
 
   typedef struct packed {
@@ -55,7 +54,6 @@ package amp_instr_pkg;
     event_cfg.mrt_mode       = live.cfg.mrt_mode;
     event_cfg.dwell          = live.cfg.dwell;
     event_cfg.mrt_clear_from = live.derived.mrt_clear_from;
-    event_cfg.mrt_epoch      = live.derived.mrt_epoch;
     event_cfg.stp_mode       = live.cfg.stp_mode;
     return event_cfg;
   endfunction

@@ -166,15 +166,16 @@ module amp_match_core
   level_mrt_t                                                 mrt_new_stored;
   logic                                                       mrt_new_occupied;
   bucket_stamp_t                                              mrt_new_stamp;
-  logic              [                     4:0]               mrt_new_clear_from;
-  logic              [          EpochWidth-1:0]               mrt_new_epoch;
   level_mrt_t                                                 mrt_new_aligned;
   level_mrt_t                                                 mrt_old_stored;
   logic                                                       mrt_old_occupied;
   bucket_stamp_t                                              mrt_old_stamp;
-  logic              [                     4:0]               mrt_old_clear_from;
-  logic              [          EpochWidth-1:0]               mrt_old_epoch;
   level_mrt_t                                                 mrt_old_aligned;
+  level_mrt_t                                                 mrt_mass_stored;
+  logic                                                       mrt_mass_occupied;
+  bucket_stamp_t                                              mrt_mass_stamp;
+  logic              [          MrtBuckets-1:0]               mrt_mass_live_mask;
+  logic                                                       mrt_mass_clear;
 
   // update stages
   logic                                                       fill_go;
@@ -410,8 +411,6 @@ module amp_match_core
       .mrt_new_stored       (mrt_new_stored),
       .mrt_new_occupied     (mrt_new_occupied),
       .mrt_new_stamp        (mrt_new_stamp),
-      .mrt_new_clear_from   (mrt_new_clear_from),
-      .mrt_new_epoch        (mrt_new_epoch),
       .mrt_new_aligned      (mrt_new_aligned),
       .wheel_full           (wheel_full),
       .prime_valid          (prime_valid),
@@ -449,15 +448,16 @@ module amp_match_core
       .new_stored       (mrt_new_stored),
       .new_occupied     (mrt_new_occupied),
       .new_stamp        (mrt_new_stamp),
-      .new_clear_from   (mrt_new_clear_from),
-      .new_epoch        (mrt_new_epoch),
       .new_aligned      (mrt_new_aligned),
       .old_stored       (mrt_old_stored),
       .old_occupied     (mrt_old_occupied),
       .old_stamp        (mrt_old_stamp),
-      .old_clear_from   (mrt_old_clear_from),
-      .old_epoch        (mrt_old_epoch),
-      .old_aligned      (mrt_old_aligned)
+      .old_aligned      (mrt_old_aligned),
+      .mass_stored      (mrt_mass_stored),
+      .mass_occupied    (mrt_mass_occupied),
+      .mass_stamp       (mrt_mass_stamp),
+      .mass_live_mask   (mrt_mass_live_mask),
+      .mass_clear       (mrt_mass_clear)
   );
 
   amp_core_stage_update u_update (
@@ -477,9 +477,12 @@ module amp_match_core
       .mrt_old_stored    (mrt_old_stored),
       .mrt_old_occupied  (mrt_old_occupied),
       .mrt_old_stamp     (mrt_old_stamp),
-      .mrt_old_clear_from(mrt_old_clear_from),
-      .mrt_old_epoch     (mrt_old_epoch),
       .mrt_old_aligned   (mrt_old_aligned),
+      .mrt_mass_stored   (mrt_mass_stored),
+      .mrt_mass_occupied (mrt_mass_occupied),
+      .mrt_mass_stamp    (mrt_mass_stamp),
+      .mrt_mass_live_mask(mrt_mass_live_mask),
+      .mrt_mass_clear    (mrt_mass_clear),
       .level_wr_en       (update_level_wr_en),
       .level_wr_addr     (update_level_wr_addr),
       .ptr_wdata         (update_ptr_wdata),

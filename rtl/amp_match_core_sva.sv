@@ -62,6 +62,11 @@ module amp_match_core_sva
     input level_mrt_t  mrt_wdata,
     input book_ev_t    level_wr_event,
 
+    // level bitmap of a mass cancel's order, checked in stage 6
+    input logic     decided_valid,
+    input book_ev_t decided_event,
+    input logic     mrt_mass_clear,
+
     // self-trade cancels of the fill loop
     input logic       prime_valid,
     input book_ev_t   prime_event,
@@ -153,18 +158,56 @@ module amp_match_core_sva
   // LEVEL BITMAP
   // ---------------------------------------------------------------------------
   // A shadow keeps the entry time and level of every order from its record
-  // writes. When a level is written with a clear bitmap, every order still on
-  // it must be eligible at the time of the writing event.
-  ts_t         shadow_entry_ts[NumOrders];
-  level_addr_t shadow_level   [NumOrders];
-  logic        shadow_live    [NumOrders];
-  book_ev_t    writer;
+  // writes. Whenever a level bitmap under the live dwell mask is clear, when
+  // it is written and when a mass cancel reads it, every order still on the
+  // level must be eligible at the time of that event.
+  ts_t                          shadow_entry_ts[NumOrders];
+  level_addr_t                  shadow_level   [NumOrders];
+  logic                         shadow_live    [NumOrders];
+  book_ev_t                     writer;
+  logic        [MrtBuckets-1:0] writer_mask;
+  logic                         writer_clear;
 
   assign writer = level_wr_event;
+  assign writer_mask = mrt_read_mask(writer.vev.cfg.mrt_clear_from);
+  assign writer_clear = mrt_en && mrt_we && writer.vev.cfg.mrt_mode != MRT_OFF &&
+      (mrt_wdata.bitmap & writer_mask) == '0;
+
+  // event in stage 6
+  logic     reader_valid_q;
+  book_ev_t reader_q;
+  logic     reader_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_valid_q <= 1'b0;
+    end else if (advance) begin
+      reader_valid_q <= decided_valid && !dir_hold;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      reader_q <= decided_event;
+    end
+  end
+
+  assign reader_clear = reader_valid_q && mrt_mass_clear && reader_q.op == OP_HCANCEL &&
+      reader_q.hc_kind == HC_MASS && reader_q.vev.cfg.mrt_mode != MRT_OFF;
+
+  function automatic void check_level(input level_addr_t level, input ts_t ts, input dwell_t dwell,
+                                      input string what);
+    for (int h = 0; h < NumOrders; h++) begin
+      if (shadow_live[h] && shadow_level[h] == level && ts - shadow_entry_ts[h] < ts_t'(dwell)) begin
+        $error("level %0h %s with a clear bitmap at %0d holds handle %0d entered at %0d", level,
+               what, ts, h, shadow_entry_ts[h]);
+      end
+    end
+  endfunction
 
   logic unused_fields;
 
-  assign unused_fields = ^{rec_wdata, mrt_wdata, writer, prime_event, fill_item};
+  assign unused_fields = ^{rec_wdata, mrt_wdata, writer, prime_event, fill_item, reader_q};
 
   // ---------------------------------------------------------------------------
   // SELF-TRADE PREVENTION
@@ -220,14 +263,12 @@ module amp_match_core_sva
         $error("self-trade cancel at %0d of handle %0d entered at %0d, inside the dwell",
                cross_ts_q, fill_free_handle, shadow_entry_ts[fill_free_handle]);
       end
-      if (mrt_en && mrt_we && mrt_wdata.bitmap == '0 && writer.vev.cfg.mrt_mode != MRT_OFF) begin
-        for (int h = 0; h < NumOrders; h++) begin
-          if (shadow_live[h] && shadow_level[h] == mrt_addr &&
-              writer.vev.ev.ts - shadow_entry_ts[h] < ts_t'(writer.vev.cfg.dwell)) begin
-            $error("level %0h written with a clear bitmap at %0d holds handle %0d entered at %0d",
-                   mrt_addr, writer.vev.ev.ts, h, shadow_entry_ts[h]);
-          end
-        end
+      if (writer_clear) begin
+        check_level(mrt_addr, writer.vev.ev.ts, writer.vev.cfg.dwell, "written");
+      end
+      if (reader_clear) begin
+        check_level(level_address(reader_q.rec.instrument, reader_q.rec.side, reader_q.rec.level),
+                    reader_q.vev.ev.ts, reader_q.vev.cfg.dwell, "read by a mass cancel");
       end
       if (free_valid && free_ready) begin
         shadow_live[free_handle] <= 1'b0;
@@ -298,6 +339,9 @@ bind amp_match_core amp_match_core_sva u_amp_match_core_sva (
     .mrt_addr          (mrt_addr),
     .mrt_wdata         (mrt_wdata),
     .level_wr_event    (update_level_wr_event),
+    .decided_valid     (decided_valid),
+    .decided_event     (decided_event),
+    .mrt_mass_clear    (mrt_mass_clear),
     .prime_valid       (prime_valid),
     .prime_event       (prime_event),
     .fill_item         (fill_item),

@@ -23,19 +23,22 @@ module amp_mrt
     output logic      check_eligible,
 
     // level records, realigned to the event's bucket on every access
-    input  level_mrt_t                     new_stored,
-    input  logic                           new_occupied,
-    input  bucket_stamp_t                  new_stamp,
-    input  logic          [           4:0] new_clear_from,
-    input  logic          [EpochWidth-1:0] new_epoch,
-    output level_mrt_t                     new_aligned,
+    input  level_mrt_t    new_stored,
+    input  logic          new_occupied,
+    input  bucket_stamp_t new_stamp,
+    output level_mrt_t    new_aligned,
 
-    input  level_mrt_t                     old_stored,
-    input  logic                           old_occupied,
-    input  bucket_stamp_t                  old_stamp,
-    input  logic          [           4:0] old_clear_from,
-    input  logic          [EpochWidth-1:0] old_epoch,
-    output level_mrt_t                     old_aligned
+    input  level_mrt_t    old_stored,
+    input  logic          old_occupied,
+    input  bucket_stamp_t old_stamp,
+    output level_mrt_t    old_aligned,
+
+    // level of a mass cancel's order as read, clear when no bit under the mask is set
+    input  level_mrt_t                     mass_stored,
+    input  logic                           mass_occupied,
+    input  bucket_stamp_t                  mass_stamp,
+    input  logic          [MrtBuckets-1:0] mass_live_mask,
+    output logic                           mass_clear
 );
 
   // ---------------------------------------------------------------------------
@@ -57,37 +60,30 @@ module amp_mrt
   // ---------------------------------------------------------------------------
   // REALIGNMENT
   // ---------------------------------------------------------------------------
-  // An empty level reads as a fresh record. A record of an older epoch reads
-  // as all ones, because a commit may have raised the dwell since it was
-  // written. Bit k survives only below mrt_clear_from, since an order of
-  // bucket stamp-k is old enough at and above that bit.
-  function automatic level_mrt_t realign(input level_mrt_t stored, input logic occupied,
-                                         input bucket_stamp_t now, input logic [4:0] clear_from,
-                                         input logic [EpochWidth-1:0] epoch);
-    level_mrt_t                     aligned;
-    bucket_stamp_t                  distance;
-    logic          [MrtBuckets-1:0] bitmap;
-    logic          [MrtBuckets-1:0] keep;
+  // An empty level reads as a fresh record. Realignment only moves the bits
+  // by the bucket distance, and the live dwell is applied when the bitmap is
+  // read, so a commit never has to touch the level records. A distance that
+  // aliases modulo the stamp width leaves extra bits set, which is safe.
+  function automatic logic [MrtBuckets-1:0] realign(input level_mrt_t stored, input logic occupied,
+                                                    input bucket_stamp_t now);
+    bucket_stamp_t distance;
 
     distance = now - stored.stamp;
-    if (!occupied) begin
-      bitmap = '0;
-    end else if (stored.epoch != epoch) begin
-      bitmap = '1;
-    end else if (distance >= BucketStampWidth'(MrtBuckets)) begin
-      bitmap = '0;
-    end else begin
-      bitmap = stored.bitmap << distance[3:0];
+    if (!occupied || distance >= BucketStampWidth'(MrtBuckets)) begin
+      return '0;
     end
-
-    keep           = MrtBuckets'((17'd1 << clear_from) - 17'd1);
-    aligned.bitmap = bitmap & keep;
-    aligned.stamp  = now;
-    aligned.epoch  = epoch;
-    return aligned;
+    return stored.bitmap << distance[3:0];
   endfunction
 
-  assign new_aligned = realign(new_stored, new_occupied, new_stamp, new_clear_from, new_epoch);
-  assign old_aligned = realign(old_stored, old_occupied, old_stamp, old_clear_from, old_epoch);
+  assign new_aligned = '{bitmap: realign(new_stored, new_occupied, new_stamp), stamp: new_stamp};
+  assign old_aligned = '{bitmap: realign(old_stored, old_occupied, old_stamp), stamp: old_stamp};
+
+  // ---------------------------------------------------------------------------
+  // MASS CANCEL CHECK
+  // ---------------------------------------------------------------------------
+  logic [MrtBuckets-1:0] mass_bitmap;
+
+  assign mass_bitmap = realign(mass_stored, mass_occupied, mass_stamp);
+  assign mass_clear  = mass_occupied && (mass_bitmap & mass_live_mask) == '0;
 
 endmodule

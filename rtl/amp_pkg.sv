@@ -68,7 +68,6 @@ package amp_pkg;
   localparam int unsigned DwellWidth = 32;
   localparam int unsigned BucketShiftWidth = 5;
   localparam int unsigned BucketStampWidth = 16;
-  localparam int unsigned EpochWidth = 8;
   localparam int unsigned HoldWindowWidth = 15;  // ns, 64 to 16,384
   localparam int unsigned TimeoutWidth = 32;  // cycles
   localparam int unsigned SkewWidth = 32;  // ns
@@ -269,15 +268,14 @@ package amp_pkg;
 
   // settings that travel with an event through the book stages
   typedef struct packed {
-    trading_state_e        state;
-    price_t                band_low;
-    price_t                tick;
-    level_t                top_level;       // (band_high - band_low) / tick
-    mrt_mode_e             mrt_mode;
-    dwell_t                dwell;
-    logic [4:0]            mrt_clear_from;  // lowest bitmap bit that realignment may clear
-    logic [EpochWidth-1:0] mrt_epoch;
-    stp_mode_e             stp_mode;
+    trading_state_e state;
+    price_t         band_low;
+    price_t         tick;
+    level_t         top_level;       // (band_high - band_low) / tick
+    mrt_mode_e      mrt_mode;
+    dwell_t         dwell;
+    logic [4:0]     mrt_clear_from;  // lowest bitmap bit that cannot hold an ineligible order
+    stp_mode_e      stp_mode;
   } event_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -489,9 +487,8 @@ package amp_pkg;
   } level_ptr_t;
 
   typedef struct packed {
-    logic [MrtBuckets-1:0] bitmap;  // bit k: an order of bucket stamp-k may be ineligible
+    logic [MrtBuckets-1:0] bitmap;  // bit k: an order entered in bucket stamp-k
     bucket_stamp_t         stamp;
-    logic [EpochWidth-1:0] epoch;
   } level_mrt_t;
 
   typedef struct packed {
@@ -685,6 +682,11 @@ package amp_pkg;
   function automatic dir_key_t dir_key(input logic [2:0] lane, input session_t session,
                                        input coid_t coid);
     return {lane, session, coid};
+  endfunction
+
+  // bitmap bits that can still hold an ineligible order under the live dwell
+  function automatic logic [MrtBuckets-1:0] mrt_read_mask(input logic [4:0] clear_from);
+    return MrtBuckets'((17'd1 << clear_from) - 17'd1);
   endfunction
 
 endpackage

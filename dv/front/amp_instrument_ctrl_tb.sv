@@ -106,7 +106,6 @@ module amp_instrument_ctrl_tb;
     typedef struct {
       instr_cfg_t     cfg;
       trading_state_e state;
-      int unsigned    epoch;
     } model_live_t;
 
     model_live_t model_live[TableDepth];
@@ -119,7 +118,6 @@ module amp_instrument_ctrl_tb;
       for (int i = 0; i < TableDepth; i++) begin
         model_live[i].cfg = '0;
         model_live[i].state = TS_HALTED;
-        model_live[i].epoch = 0;
         model_shadow[i] = '0;
       end
       for (int i = 0; i < NumInstruments; i++) model_resting[i] = 0;
@@ -155,7 +153,6 @@ module amp_instrument_ctrl_tb;
       result.mrt_mode = live.cfg.mrt_mode;
       result.dwell = live.cfg.dwell;
       result.mrt_clear_from = 5'(model_clear_from(live.cfg.dwell, model_shift));
-      result.mrt_epoch = EpochWidth'(live.epoch);
       result.stp_mode = live.cfg.stp_mode;
       return result;
     endfunction
@@ -196,8 +193,6 @@ module amp_instrument_ctrl_tb;
           if ((next.tick != now.tick || next.band_low != now.band_low
                || next.band_high != now.band_high) && model_resting[index] != 0)
             return CMT_BOOK_NOT_EMPTY;
-          if (next.dwell > now.dwell || (now.mrt_mode == MRT_OFF && next.mrt_mode != MRT_OFF))
-            model_live[index].epoch = (model_live[index].epoch + 1) % 256;
           model_live[index].cfg = next;
           return CMT_OK;
         end
@@ -1088,7 +1083,7 @@ module amp_instrument_ctrl_tb;
     stim.expect_status(CMT_OK);
     stim.add_cfg_read(target);
 
-    // epoch: raised dwell and MRT turned on advance it
+    // raised dwell, MRT off and on again
     cfg.dwell = 200;
     stim.add_config(target, cfg);
     stim.add_admin(ADM_COMMIT, target);
