@@ -254,6 +254,14 @@ module amp_defer_tb;
     expect_new(s, ts, coid, side, price, qty, qty, 1, session);
   endtask
 
+  // new order that becomes the second at its level
+  task automatic add_second(coid_t coid, int side, int price, int qty, ts_t ts, int level_qty);
+    seq_t s;
+    s = next_seq;
+    send(message(MSG_NEW, coid, side, price, qty), ts);
+    expect_new(s, ts, coid, side, price, qty, level_qty, 2);
+  endtask
+
   // cancel of a resting order by handle, and the level it leaves
   task automatic expect_gone(reason_e reason, int side, seq_t seq, ts_t ts, coid_t coid, int price,
                              int qty, int level_qty, int orders, int session = 1);
@@ -397,12 +405,8 @@ module amp_defer_tb;
     expect_take(s, 13200, 'hD, 'hC, 200, 3, 1);
 
     // F (due 16) is deferred after E (due 17), and fires first
-    s = next_seq;
-    send(message(MSG_NEW, 'hF, 0, 102, 2), 14500);
-    expect_new(s, 14500, 'hF, 0, 102, 2, 2, 1);
-    s = next_seq;
-    send(message(MSG_NEW, 'hE, 0, 101, 1), 15000);
-    expect_new(s, 15000, 'hE, 0, 101, 1, 1, 1);
+    add('hF, 0, 102, 2, 14500);
+    add('hE, 0, 101, 1, 15000);
     s_cancel_e = next_seq;
     send(message(MSG_CANCEL, 'hE, 0, 0, 0), 15100);
     expect_report(order_fields(RPT_DEFERRED, RSN_NONE, 0, s_cancel_e, 15100, 'hE, 101, 1, 0, 0),
@@ -716,6 +720,67 @@ module amp_defer_tb;
     end
   endtask
 
+  // Dwell 1,024 ns: one level holds an order of bucket 10 and a new order of
+  // bucket 12, another the survivor of two bucket-10 orders after the cancel of
+  // the other in bucket 12. The dwell is then raised to 15,360 ns 256 times,
+  // lowered in between, and a mass cancel in bucket 12 must defer all three.
+  task automatic run_dwell_cycle();
+    seq_t s_mass, s;
+    report_t r;
+
+    add('h1, 0, 100, 10, 10340);
+    add('h2, 0, 200, 10, 10340);
+    add_second('h3, 0, 200, 5, 10440, 15);
+    add_second('h4, 0, 100, 3, 12340, 13);
+    s = next_seq;
+    send(message(MSG_CANCEL, 'h3, 0, 0, 0), 12340);
+    expect_report(order_fields(RPT_ACK_CANCEL, RSN_NONE, 0, s, 12340, 'h3, 200, 5, 0, 0), 1'b0);
+    expect_level(0, s, 200, 10, 1, 1'b1);
+    settle();
+    check_all("dwell cycle orders");
+
+    // admin reports are left out, the commits only have to succeed
+    admin(ADM_STATE, TS_HALTED, 12340);
+    for (int raise = 0; raise < 256; raise++) begin
+      if (raise != 0) begin
+        shadow_write(6, 1024);
+        admin(ADM_COMMIT, TS_HALTED, 12340);
+      end
+      shadow_write(6, 15 * 1024);
+      admin(ADM_COMMIT, TS_HALTED, 12340);
+    end
+    admin(ADM_STATE, TS_CONTINUOUS, 12340);
+    settle();
+    if (last_commit_status != CMT_OK) begin
+      errors++;
+      $error("last commit status %0d", last_commit_status);
+    end
+    got.delete();
+
+    // session walk in entry order, every order still inside the dwell
+    s_mass = next_seq;
+    send(message(MSG_MASS_CANCEL, 0, SIDE_BOTH, 0, 0), 13240);
+    expect_report(order_fields(RPT_DEFERRED, RSN_MASS_CANCEL, 0, s_mass, 13240, 'h1, 100, 10, 0, 0),
+                  1'b1);
+    expect_report(order_fields(RPT_DEFERRED, RSN_MASS_CANCEL, 0, s_mass, 13240, 'h2, 200, 10, 0, 0),
+                  1'b1);
+    expect_report(order_fields(RPT_DEFERRED, RSN_MASS_CANCEL, 0, s_mass, 13240, 'h4, 100, 3, 0, 0),
+                  1'b1);
+    r = order_fields(RPT_MASS_SUMMARY, RSN_MASS_CANCEL, SIDE_BOTH, s_mass, 13240, 0, 0, 0, 0, 0);
+    r.qty = 3;
+    expect_report(r, 1'b1);
+
+    // due in bucket ceil((entry + 15,360) / 1,024): 26 for the old orders, 28 for the young one
+    time_event(26 * 1024);
+    expect_gone(RSN_DEFERRED, 0, s_mass, 26 * 1024, 'h1, 100, 10, 3, 1);
+    expect_gone(RSN_DEFERRED, 0, s_mass, 26 * 1024, 'h2, 200, 10, 0, 0);
+    time_event(28 * 1024);
+    expect_gone(RSN_DEFERRED, 0, s_mass, 28 * 1024, 'h4, 100, 3, 0, 0);
+
+    settle();
+    check_all("dwell cycle");
+  endtask
+
 
   initial begin
     string test_name;
@@ -738,11 +803,12 @@ module amp_defer_tb;
     wait (sweep_done);
     repeat (5) @(posedge clk);
     if (!$value$plusargs("test=%s", test_name)) test_name = "defer";
-    setup(test_name == "full" ? 15000 : 1500);
+    setup(test_name == "full" ? 15000 : test_name == "dwell_cycle" ? 1024 : 1500);
     fork
       if (test_name == "walk") run_walk();
       else if (test_name == "stream") run_stream();
       else if (test_name == "full") run_full();
+      else if (test_name == "dwell_cycle") run_dwell_cycle();
       else run_defer();
       begin
         repeat (200000) @(posedge clk);

@@ -83,6 +83,11 @@ core_walk_TOP  := amp_defer_tb
 core_walk_F    := dv/core/defer_tb.f
 core_walk_ARGS := +seed=2 +test=walk
 
+TESTS += core_dwell_cycle
+core_dwell_cycle_TOP  := amp_defer_tb
+core_dwell_cycle_F    := dv/core/defer_tb.f
+core_dwell_cycle_ARGS := +seed=5 +test=dwell_cycle
+
 TESTS += core_stp
 core_stp_TOP  := amp_engine_tb
 core_stp_F    := dv/core/core_tb.f
