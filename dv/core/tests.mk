@@ -8,6 +8,11 @@ core_walk_TOP  := amp_defer_tb
 core_walk_F    := dv/core/defer_tb.f
 core_walk_ARGS := +seed=2 +test=walk
 
+TESTS += core_dwell_cycle
+core_dwell_cycle_TOP  := amp_defer_tb
+core_dwell_cycle_F    := dv/core/defer_tb.f
+core_dwell_cycle_ARGS := +seed=5 +test=dwell_cycle
+
 TESTS += core_hc_stream
 core_hc_stream_TOP  := amp_defer_tb
 core_hc_stream_F    := dv/core/defer_tb.f
