@@ -264,7 +264,8 @@ package amp_pkg;
     CMT_BAD_INSTRUMENT  = 8'd8,
     CMT_WHEEL_NOT_EMPTY = 8'd9,
     CMT_BAD_SHIFT       = 8'd10,
-    CMT_BAD_STATE       = 8'd11
+    CMT_BAD_STATE       = 8'd11,
+    CMT_BOOK_CROSSED    = 8'd12
   } commit_status_e;
 
   // settings that travel with an event through the book stages
