@@ -41,6 +41,7 @@ module amp_engine
   logic                                    core_ctrl_wheel_empty;
   logic               [NumInstruments-1:0] ladder_ctrl_instr_empty;
   event_cfg_t                              ctrl_core_cfg_rd_data;
+  logic                                    ctrl_core_uncross_wait;
 
   logic                                    core_dir_req_valid;
   dir_req_t                                core_dir_req;
@@ -115,6 +116,8 @@ module amp_engine
   // ---------------------------------------------------------------------------
   // INSTRUMENT CONTROL
   // ---------------------------------------------------------------------------
+  // The match core has no uncross yet, so a state command into continuous
+  // finds its uncross done at once with status OK.
   amp_instrument_ctrl u_instrument_ctrl (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -138,7 +141,12 @@ module amp_engine
       .instr_state           (instr_state),
       .cfg_rd_en             (1'b0),
       .cfg_rd_instrument     ('0),
-      .cfg_rd_data           (ctrl_core_cfg_rd_data)
+      .cfg_rd_data           (ctrl_core_cfg_rd_data),
+      .uncross_wait          (ctrl_core_uncross_wait),
+      .uncross_done          (ctrl_core_uncross_wait),
+      .uncross_status        (CMT_OK),
+      .uncross_ref_valid     (1'b0),
+      .uncross_ref_price     ('0)
   );
 
   // ---------------------------------------------------------------------------

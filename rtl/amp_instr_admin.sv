@@ -14,6 +14,13 @@ module amp_instr_admin
     input  logic                                cmd_taken,
     output logic                                cmd_hold,
     output commit_status_e                      cmd_status,
+    output logic                                cmd_uncross,
+    // uncross of a state command into continuous
+    output logic                                uncross_wait,
+    input  logic                                uncross_done,
+    input  commit_status_e                      uncross_status,
+    input  logic                                uncross_ref_valid,
+    input  price_t                              uncross_ref_price,
     // quiet point
     input  logic                                pipe_empty,
     input  logic                                book_idle,
@@ -29,6 +36,11 @@ module amp_instr_admin
     output instr_cfg_t                          commit_wr_cfg,
     output instr_derived_t                      commit_wr_derived,
     output logic                                state_wr_en,
+    output instr_t                              state_wr_instrument,
+    output trading_state_e                      state_wr_state,
+    output logic                                ref_wr_en,
+    output instr_t                              ref_wr_instrument,
+    output price_t                              ref_wr_price,
     output logic                                clear_wr_en,
     output instr_t                              clear_wr_instrument,
     output logic           [ClearFromWidth-1:0] clear_wr_value,
@@ -50,7 +62,8 @@ module amp_instr_admin
     ST_DECIDE,
     ST_SHIFT_CHECK,
     ST_SHIFT_APPLY,
-    ST_DONE
+    ST_DONE,
+    ST_UNCROSS
   } admin_state_e;
 
   localparam int unsigned DeriveStages = 3;
@@ -251,6 +264,44 @@ module amp_instr_admin
   assign walk_drained = walk_issue_q == WalkCountWidth'(NumInstruments + DeriveStages);
 
   // ---------------------------------------------------------------------------
+  // UNCROSS HAND-OFF
+  // ---------------------------------------------------------------------------
+  // A state command into continuous leaves with the uncross flag and the state
+  // unchanged. Every later event waits here until the book reports the
+  // uncross done and the command has left the pipeline, and only then is the
+  // state written.
+  logic           uncross_q;
+  logic           uncross_seen_q;
+  commit_status_e uncross_status_q;
+  logic           uncross_ref_valid_q;
+  price_t         uncross_ref_price_q;
+  instr_t         uncross_instrument_q;
+  logic           uncross_apply;
+
+  assign uncross_apply = state_q == ST_UNCROSS && uncross_seen_q && pipe_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncross_seen_q <= 1'b0;
+    end else if (state_q != ST_UNCROSS) begin
+      uncross_seen_q <= 1'b0;
+    end else if (uncross_done) begin
+      uncross_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_STATE) begin
+      uncross_instrument_q <= instrument;
+    end
+    if (state_q == ST_UNCROSS && uncross_done && !uncross_seen_q) begin
+      uncross_status_q    <= uncross_status;
+      uncross_ref_valid_q <= uncross_ref_valid;
+      uncross_ref_price_q <= uncross_ref_price;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   logic           commit_ok;
@@ -267,7 +318,8 @@ module amp_instr_admin
   always_comb begin
     if (!instrument_ok) begin
       state_status = CMT_BAD_INSTRUMENT;
-    end else if (cmd_state != TS_HALTED && cmd_state != TS_CONTINUOUS) begin
+    end else if (cmd_state != TS_HALTED && cmd_state != TS_CONTINUOUS && cmd_state != TS_AUCTION)
+    begin
       state_status = CMT_BAD_STATE;
     end else if (cmd_state != TS_HALTED && live_entry.cfg.tick < price_t'(1)) begin
       state_status = CMT_BAD_TICK;
@@ -331,6 +383,7 @@ module amp_instr_admin
       bucket_shift           <= BucketShiftReset;
       last_commit_status     <= CMT_OK;
       last_commit_instrument <= '0;
+      uncross_q              <= 1'b0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -351,7 +404,9 @@ module amp_instr_admin
         end
         ST_STATE: begin
           status_q <= state_status;
-          state_q  <= ST_STATE_WRITE;
+          uncross_q <= state_status == CMT_OK && cmd_state == TS_CONTINUOUS &&
+                       live_entry.state != TS_CONTINUOUS;
+          state_q <= ST_STATE_WRITE;
         end
         ST_STATE_WRITE: begin
           state_q <= ST_DONE;
@@ -403,7 +458,13 @@ module amp_instr_admin
         end
         ST_DONE: begin
           if (cmd_taken) begin
-            state_q <= ST_IDLE;
+            state_q <= uncross_q ? ST_UNCROSS : ST_IDLE;
+          end
+        end
+        ST_UNCROSS: begin
+          if (uncross_seen_q && pipe_empty) begin
+            state_q   <= ST_IDLE;
+            uncross_q <= 1'b0;
           end
         end
         default: state_q <= ST_IDLE;
@@ -478,13 +539,21 @@ module amp_instr_admin
   assign commit_wr_derived.mrt_clear_from = clear_from_q;
   assign commit_wr_derived.mrt_epoch = live_q.derived.mrt_epoch + EpochWidth'(epoch_advance);
 
-  assign state_wr_en = state_q == ST_STATE_WRITE && status_q == CMT_OK;
+  assign state_wr_en = (state_q == ST_STATE_WRITE && status_q == CMT_OK && !uncross_q) ||
+                       (uncross_apply && uncross_status_q == CMT_OK);
+  assign state_wr_instrument = state_q == ST_UNCROSS ? uncross_instrument_q : instrument;
+  assign state_wr_state = state_q == ST_UNCROSS ? TS_CONTINUOUS : cmd_state;
+  assign ref_wr_en = uncross_apply && uncross_ref_valid_q;
+  assign ref_wr_instrument = uncross_instrument_q;
+  assign ref_wr_price = uncross_ref_price_q;
 
   assign clear_wr_en = state_q == ST_SHIFT_APPLY && derive_valid_d3;
   assign clear_wr_instrument = derive_instrument_d3;
   assign clear_wr_value = derive_clear_from_d3;
 
-  assign cmd_hold = held_op && state_q != ST_DONE;
+  assign cmd_hold = (held_op && state_q != ST_DONE) || state_q == ST_UNCROSS;
   assign cmd_status = held_op ? status_q : CMT_OK;
+  assign cmd_uncross = held_op && uncross_q;
+  assign uncross_wait = state_q == ST_UNCROSS;
 
 endmodule

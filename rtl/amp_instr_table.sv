@@ -20,6 +20,9 @@ module amp_instr_table
     input  logic                                state_wr_en,
     input  instr_t                              state_wr_instrument,
     input  trading_state_e                      state_wr_state,
+    input  logic                                ref_wr_en,
+    input  instr_t                              ref_wr_instrument,
+    input  price_t                              ref_wr_price,
     input  logic                                clear_wr_en,
     input  instr_t                              clear_wr_instrument,
     input  logic           [ClearFromWidth-1:0] clear_wr_value,
@@ -67,10 +70,12 @@ module amp_instr_table
     logic commit_hit;
     logic state_hit;
     logic clear_hit;
+    logic ref_hit;
 
     assign commit_hit = commit_wr_en && commit_wr_instrument == instr_t'(entry);
     assign state_hit  = state_wr_en && state_wr_instrument == instr_t'(entry);
     assign clear_hit  = clear_wr_en && clear_wr_instrument == instr_t'(entry);
+    assign ref_hit    = ref_wr_en && ref_wr_instrument == instr_t'(entry);
 
     instr_live_t entry_q;
 
@@ -87,6 +92,9 @@ module amp_instr_table
         end
         if (clear_hit) begin
           entry_q.derived.mrt_clear_from <= clear_wr_value;
+        end
+        if (ref_hit) begin
+          entry_q.cfg.ref_price <= ref_wr_price;
         end
       end
     end

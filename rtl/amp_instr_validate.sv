@@ -11,6 +11,7 @@ module amp_instr_validate
     input  instr_t                              instrument_s0,
     input  instr_live_t                         live_s0,
     input  commit_status_e                      admin_status_s0,
+    input  logic                                uncross_s0,
     // validated event
     output logic                                out_valid,
     output vevent_t                             out_vev,
@@ -38,7 +39,9 @@ module amp_instr_validate
     event_t         ev;
     instr_t         instrument;
     event_cfg_t     cfg;
+    price_t         ref_price;
     commit_status_e admin_status;
+    logic           uncross;
     logic           priced;        // band and tick apply
     logic           market;
     reason_e        early_reject;  // state, quantity or band reject
@@ -54,6 +57,7 @@ module amp_instr_validate
   instr_t         instrument_s1;
   instr_live_t    live_s1;
   commit_status_e admin_status_s1;
+  logic           uncross_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,6 +73,7 @@ module amp_instr_validate
       instrument_s1   <= instrument_s0;
       live_s1         <= live_s0;
       admin_status_s1 <= admin_status_s0;
+      uncross_s1      <= uncross_s0;
     end
   end
 
@@ -114,9 +119,11 @@ module amp_instr_validate
   assign is_order_s1 = is_new_s1 || (ev_s1.kind == EV_MESSAGE && ev_s1.msg.kind == MSG_REPLACE);
   assign market_s1   = is_new_s1 && ev_s1.msg.order_type == ORD_MARKET;
 
+  // Call auction takes limit orders and replaces, which rest without matching.
   always_comb begin
     case (live_s1.state)
       TS_CONTINUOUS: state_fail_s1 = 1'b0;
+      TS_AUCTION:    state_fail_s1 = is_new_s1 && ev_s1.msg.order_type != ORD_LIMIT;
       default:       state_fail_s1 = 1'b1;
     endcase
   end
@@ -142,7 +149,9 @@ module amp_instr_validate
   assign carry_s1.ev           = ev_s1;
   assign carry_s1.instrument   = instrument_s1;
   assign carry_s1.cfg          = live_event_cfg(live_s1);
+  assign carry_s1.ref_price    = live_s1.cfg.ref_price;
   assign carry_s1.admin_status = admin_status_s1;
+  assign carry_s1.uncross      = uncross_s1;
   assign carry_s1.priced       = is_order_s1 && !market_s1;
   assign carry_s1.market       = market_s1;
   assign carry_s1.early_reject = early_reject_s1;
@@ -446,6 +455,8 @@ module amp_instr_validate
   assign out_vev.set0         = carry_s7.set0;
   assign out_vev.set1         = carry_s7.set1;
   assign out_vev.admin_status = carry_s7.admin_status;
+  assign out_vev.uncross      = carry_s7.uncross;
+  assign out_vev.ref_price    = carry_s7.ref_price;
 
   // ---------------------------------------------------------------------------
   // STAGE VALID BITS

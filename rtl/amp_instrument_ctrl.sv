@@ -33,7 +33,13 @@ module amp_instrument_ctrl
     // live settings for walks
     input  logic                                cfg_rd_en,
     input  instr_t                              cfg_rd_instrument,
-    output event_cfg_t                          cfg_rd_data
+    output event_cfg_t                          cfg_rd_data,
+    // uncross of a state command into continuous
+    output logic                                uncross_wait,
+    input  logic                                uncross_done,
+    input  commit_status_e                      uncross_status,
+    input  logic                                uncross_ref_valid,
+    input  price_t                              uncross_ref_price
 );
 
   localparam int unsigned OccupancyWidth = $clog2(OutputDepth + 1);
@@ -82,6 +88,11 @@ module amp_instrument_ctrl
   instr_cfg_t                          commit_wr_cfg;
   instr_derived_t                      commit_wr_derived;
   logic                                state_wr_en;
+  instr_t                              state_wr_instrument;
+  trading_state_e                      state_wr_state;
+  logic                                ref_wr_en;
+  instr_t                              ref_wr_instrument;
+  price_t                              ref_wr_price;
   logic                                clear_wr_en;
   instr_t                              clear_wr_instrument;
   logic           [ClearFromWidth-1:0] clear_wr_value;
@@ -103,8 +114,11 @@ module amp_instrument_ctrl
       .commit_wr_cfg(commit_wr_cfg),
       .commit_wr_derived(commit_wr_derived),
       .state_wr_en(state_wr_en),
-      .state_wr_instrument(event_instrument),
-      .state_wr_state(ev.admin.state),
+      .state_wr_instrument(state_wr_instrument),
+      .state_wr_state(state_wr_state),
+      .ref_wr_en(ref_wr_en),
+      .ref_wr_instrument(ref_wr_instrument),
+      .ref_wr_price(ref_wr_price),
       .clear_wr_en(clear_wr_en),
       .clear_wr_instrument(clear_wr_instrument),
       .clear_wr_value(clear_wr_value),
@@ -123,6 +137,7 @@ module amp_instrument_ctrl
   // ADMIN COMMANDS
   // ---------------------------------------------------------------------------
   commit_status_e admin_status;
+  logic           admin_uncross;
 
   amp_instr_admin u_admin (
       .clk(clk),
@@ -135,6 +150,12 @@ module amp_instrument_ctrl
       .cmd_taken(accept),
       .cmd_hold(admin_hold),
       .cmd_status(admin_status),
+      .cmd_uncross(admin_uncross),
+      .uncross_wait(uncross_wait),
+      .uncross_done(uncross_done),
+      .uncross_status(uncross_status),
+      .uncross_ref_valid(uncross_ref_valid),
+      .uncross_ref_price(uncross_ref_price),
       .pipe_empty(pipe_empty),
       .book_idle(book_idle),
       .instr_empty(instr_empty),
@@ -147,6 +168,11 @@ module amp_instrument_ctrl
       .commit_wr_cfg(commit_wr_cfg),
       .commit_wr_derived(commit_wr_derived),
       .state_wr_en(state_wr_en),
+      .state_wr_instrument(state_wr_instrument),
+      .state_wr_state(state_wr_state),
+      .ref_wr_en(ref_wr_en),
+      .ref_wr_instrument(ref_wr_instrument),
+      .ref_wr_price(ref_wr_price),
       .clear_wr_en(clear_wr_en),
       .clear_wr_instrument(clear_wr_instrument),
       .clear_wr_value(clear_wr_value),
@@ -170,6 +196,7 @@ module amp_instrument_ctrl
       .instrument_s0(event_instrument),
       .live_s0(event_entry),
       .admin_status_s0(admin_status),
+      .uncross_s0(admin_uncross),
       .out_valid(result_valid),
       .out_vev(result),
       .stage_valid(stage_valid)

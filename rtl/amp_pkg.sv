@@ -332,6 +332,8 @@ package amp_pkg;
     dir_set_t       set0;
     dir_set_t       set1;
     commit_status_e admin_status;  // outcome of a state, commit or bucket-shift command
+    logic           uncross;       // state command into continuous, the uncross gives the status
+    price_t         ref_price;     // live reference price
   } vevent_t;
 
   // reject record of a lane checker or of the sequencer (late)

@@ -500,7 +500,7 @@ package amp_core_model_pkg;
       unique case (a.op)
         ADM_STATE: begin
           if (i >= NumInstruments) status = CMT_BAD_INSTRUMENT;
-          else if (a.state == TS_AUCTION) status = CMT_BAD_STATE;
+          else if (a.state == trading_state_e'(3)) status = CMT_BAD_STATE;
           else if (a.state == TS_CONTINUOUS && live[i].tick == 0) status = CMT_BAD_TICK;
         end
         ADM_COMMIT: begin

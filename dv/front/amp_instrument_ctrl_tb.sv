@@ -37,6 +37,11 @@ module amp_instrument_ctrl_tb;
   logic                                cfg_rd_en;
   instr_t                              cfg_rd_instrument;
   event_cfg_t                          cfg_rd_data;
+  logic                                uncross_wait;
+  logic                                uncross_done;
+  commit_status_e                      uncross_status;
+  logic                                uncross_ref_valid;
+  price_t                              uncross_ref_price;
 
   amp_instrument_ctrl dut (
       .clk(clk),
@@ -61,7 +66,12 @@ module amp_instrument_ctrl_tb;
       .instr_state(instr_state),
       .cfg_rd_en(cfg_rd_en),
       .cfg_rd_instrument(cfg_rd_instrument),
-      .cfg_rd_data(cfg_rd_data)
+      .cfg_rd_data(cfg_rd_data),
+      .uncross_wait(uncross_wait),
+      .uncross_done(uncross_done),
+      .uncross_status(uncross_status),
+      .uncross_ref_valid(uncross_ref_valid),
+      .uncross_ref_price(uncross_ref_price)
   );
 
   `include "amp_front_check.svh"
@@ -69,9 +79,13 @@ module amp_instrument_ctrl_tb;
   // ---------------------------------------------------------------------------
   // MODEL AND STIMULUS (sequence order)
   // ---------------------------------------------------------------------------
+  // An uncross carries the outcome that the book stand-in reports for it.
   typedef struct {
-    vevent_t expected;
-    bit      check_level;
+    vevent_t        expected;
+    bit             check_level;
+    commit_status_e uncross_status;
+    bit             uncross_ref_valid;
+    price_t         uncross_ref_price;
   } expect_t;
 
   typedef enum {
@@ -105,6 +119,9 @@ module amp_instrument_ctrl_tb;
     int unsigned model_shift;
     int unsigned model_resting[NumInstruments];  // book stand-in: resting orders per instrument
     bit model_wheel_empty;
+    bit uncross_owed;  // the admin command just modelled needs an uncross
+    bit uncross_seqs[seq_t];
+    int unsigned crossed_percent = 0;  // uncrosses that end with BOOK_CROSSED
 
     function void model_reset();
       for (int i = 0; i < TableDepth; i++) begin
@@ -116,6 +133,7 @@ module amp_instrument_ctrl_tb;
       for (int i = 0; i < NumInstruments; i++) model_resting[i] = 0;
       model_shift = ShiftAtReset;
       model_wheel_empty = 1'b1;
+      uncross_owed = 1'b0;
     endfunction
 
     static function longint sx(input logic [31:0] value);
@@ -168,9 +186,14 @@ module amp_instrument_ctrl_tb;
       case (cmd.op)
         ADM_STATE: begin
           if (!instrument_ok) return CMT_BAD_INSTRUMENT;
-          if (cmd.state != TS_HALTED && cmd.state != TS_CONTINUOUS) return CMT_BAD_STATE;
+          if (cmd.state == trading_state_e'(3)) return CMT_BAD_STATE;
           if (cmd.state != TS_HALTED && sx(model_live[index].cfg.tick) < 1) return CMT_BAD_TICK;
-          model_live[index].state = cmd.state;
+          // into continuous the state waits for the uncross
+          if (cmd.state == TS_CONTINUOUS && model_live[index].state != TS_CONTINUOUS) begin
+            uncross_owed = 1'b1;
+          end else begin
+            model_live[index].state = cmd.state;
+          end
           return CMT_OK;
         end
         ADM_COMMIT: begin
@@ -252,6 +275,9 @@ module amp_instrument_ctrl_tb;
       item.expected.ev = e;
       item.expected.admin_status = CMT_OK;
       item.check_level = 1'b0;
+      item.uncross_status = CMT_OK;
+      item.uncross_ref_valid = 1'b0;
+      item.uncross_ref_price = '0;
       index = (e.kind == EV_ADMIN) ? int'(e.admin.instrument) % TableDepth
           : int'(e.msg.instrument) % TableDepth;
       if (held_admin(e)) begin
@@ -259,6 +285,17 @@ module amp_instrument_ctrl_tb;
       end
       item.expected.instrument = instr_t'(index);
       item.expected.cfg = model_event_cfg(index);
+      item.expected.ref_price = model_live[index].cfg.ref_price;
+      item.expected.uncross = uncross_owed;
+      if (uncross_owed) begin
+        uncross_owed = 1'b0;
+        uncross_seqs[e.seq] = 1'b1;
+        item.uncross_status = $urandom_range(99) < crossed_percent ? CMT_BOOK_CROSSED : CMT_OK;
+        item.uncross_ref_valid = $urandom_range(1);
+        item.uncross_ref_price = price_t'($urandom());
+        if (item.uncross_status == CMT_OK) model_live[index].state = TS_CONTINUOUS;
+        if (item.uncross_ref_valid) model_live[index].cfg.ref_price = item.uncross_ref_price;
+      end
       item.expected.set0 = dir_hash(dir_key(3'(e.lane), e.msg.session, e.msg.coid), DirHashPoly0);
       item.expected.set1 = dir_hash(dir_key(3'(e.lane), e.msg.session, e.msg.coid), DirHashPoly1);
       if (e.kind == EV_MESSAGE) begin
@@ -612,6 +649,7 @@ module amp_instrument_ctrl_tb;
   typedef struct {
     int unsigned done_cycle;
     vevent_t     expected;
+    expect_t     outcome;
   } book_slot_t;
 
   book_slot_t book_slots[$];
@@ -779,10 +817,12 @@ module amp_instrument_ctrl_tb;
       delivered_count <= 0;
       book_busy_q <= 1'b0;
     end else begin
+      automatic bit uncross_reported = 1'b0;
       if (vev_valid && vev_ready) begin
         book_slot_t slot;
         delivered_count <= delivered_count + 1;
         slot.expected = stim.expect_queue.size() != 0 ? stim.expect_queue[0].expected : '0;
+        if (stim.expect_queue.size() != 0) slot.outcome = stim.expect_queue[0];
         check_output(vev);
         slot.done_cycle = 32'(cycle) + $urandom_range(1, book_delay_max);
         book_slots.push_back(slot);
@@ -791,11 +831,47 @@ module amp_instrument_ctrl_tb;
         book_slot_t done_slot;
         done_slot = book_slots.pop_front();
         instr_stimulus::model_book_effect(done_slot.expected, book_resting);
+        if (done_slot.expected.uncross) begin
+          uncross_reported = 1'b1;
+          uncross_done      <= 1'b1;
+          uncross_status    <= done_slot.outcome.uncross_status;
+          uncross_ref_valid <= done_slot.outcome.uncross_ref_valid;
+          uncross_ref_price <= done_slot.outcome.uncross_ref_price;
+          uncross_open      <= 1'b0;
+          uncrosses_done++;
+        end
       end
+      if (!uncross_reported) begin
+        uncross_done      <= 1'b0;
+        uncross_status    <= commit_status_e'($urandom());
+        uncross_ref_valid <= $urandom_range(1);
+        uncross_ref_price <= price_t'($urandom());
+      end
+      if (vev_valid && vev_ready && vev.uncross) uncross_open <= 1'b1;
       vev_ready   <= $urandom_range(99) < ready_percent;
       book_idle   <= book_slots.size() == 0;
       book_busy_q <= book_slots.size() != 0;
       for (int i = 0; i < NumInstruments; i++) instr_empty[i] <= book_resting[i] == 0;
+    end
+  end
+
+  // nothing is accepted from the uncross command's handshake until the uncross is done
+  bit          uncross_open;
+  bit          uncross_taken_q;
+  int unsigned uncrosses_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uncross_taken_q <= 1'b0;
+    end else begin
+      if (ev_valid && ev_ready && (uncross_taken_q || uncross_open)) begin
+        fail($sformatf("seq %0d accepted during an uncross", ev.seq));
+      end
+      if (ev_valid && ev_ready && stim.uncross_seqs.exists(ev.seq)) begin
+        uncross_taken_q <= 1'b1;
+      end else if (uncross_done) begin
+        uncross_taken_q <= 1'b0;
+      end
     end
   end
 
@@ -838,6 +914,11 @@ module amp_instrument_ctrl_tb;
     instr_empty = '1;
     vev_ready = 1'b0;
     book_slots.delete();
+    uncross_done = 1'b0;
+    uncross_status = CMT_OK;
+    uncross_ref_valid = 1'b0;
+    uncross_ref_price = '0;
+    uncross_open = 1'b0;
     stim.expect_queue.delete();
     stim.items.delete();
     for (int i = 0; i < NumInstruments; i++) begin
@@ -935,7 +1016,7 @@ module amp_instrument_ctrl_tb;
     stim.add_admin(ADM_COMMIT, 255);
     stim.expect_status(CMT_BAD_INSTRUMENT);
     stim.add_admin(ADM_STATE, 0, TS_AUCTION);
-    stim.expect_status(CMT_BAD_STATE);
+    stim.expect_status(CMT_BAD_TICK);
     stim.add_admin(ADM_STATE, 0, trading_state_e'(3));
     stim.expect_status(CMT_BAD_STATE);
 
@@ -1136,6 +1217,58 @@ module amp_instrument_ctrl_tb;
     run_items();
   endtask
 
+  // state changes in every direction, each followed by every order kind
+  task automatic add_state_round(input int instrument, input trading_state_e target,
+                                 input int unsigned crossed_percent);
+    stim.crossed_percent = crossed_percent;
+    stim.add_admin(ADM_STATE, instrument, target);
+    stim.expect_status(CMT_OK);
+    stim.crossed_percent = 0;
+    for (int kind = 0; kind < 4; kind++) begin
+      stim.add_order(MSG_NEW, instrument, order_type_e'(kind), side_scope_e'($urandom_range(1)),
+                     stim.random_price(instrument), 10);
+    end
+    stim.add_order(MSG_REPLACE, instrument, ORD_LIMIT, SIDE_SELL, stim.random_price(instrument),
+                   20);
+    stim.add_order(MSG_CANCEL, instrument, ORD_LIMIT, SIDE_BUY, 0, 0);
+    stim.add_cfg_read(instrument);
+    stim.add_shadow_read(instrument, 8);
+  endtask
+
+  task automatic test_states();
+    instr_cfg_t cfg;
+    cfg = '0;
+    cfg.tick = 5;
+    cfg.lot = 1;
+    cfg.band_low = 100;
+    cfg.band_high = 600;
+    cfg.max_qty = 1000;
+    cfg.ref_price = 300;
+    for (int i = 0; i < NumInstruments; i++) begin
+      stim.add_config(i, cfg);
+      stim.add_admin(ADM_STATE, i, TS_HALTED);
+      stim.add_admin(ADM_COMMIT, i);
+    end
+    for (int from = 0; from < 3; from ++) begin
+      for (int to = 0; to < 3; to++) begin
+        for (int crossed = 0; crossed < 2; crossed++) begin
+          int instrument = $urandom_range(NumInstruments - 1);
+          add_state_round(instrument, trading_state_e'(from), 0);
+          add_state_round(instrument, trading_state_e'(to), crossed * 100);
+        end
+      end
+    end
+    for (int round = 0; round < 300; round++) begin
+      add_state_round($urandom_range(NumInstruments - 1), trading_state_e'($urandom_range(2)), 30);
+      if ($urandom_range(3) == 0) stim.add_random_event(5);
+    end
+    stim.add_admin(ADM_STATE, 0, trading_state_e'(3));
+    stim.expect_status(CMT_BAD_STATE);
+    run_items();
+    $display("%0d uncrosses reported", uncrosses_done);
+    if (uncrosses_done < 60) fail("too few uncrosses");
+  endtask
+
   // steady-state rate and latency with the book always ready
   task automatic test_throughput();
     longint unsigned start_cycle;
@@ -1237,6 +1370,7 @@ module amp_instrument_ctrl_tb;
         test_ordering();
       end
       "throughput": test_throughput();
+      "states": test_states();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

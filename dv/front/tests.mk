@@ -57,3 +57,8 @@ TESTS += dir_reset
 dir_reset_TOP  := amp_order_directory_tb
 dir_reset_F    := dv/front/dir_tb.f
 dir_reset_ARGS := +seed=6 +test=reset
+
+TESTS += instr_states
+instr_states_TOP  := amp_instrument_ctrl_tb
+instr_states_F    := dv/front/instr_tb.f
+instr_states_ARGS := +seed=7 +test=states

@@ -1252,7 +1252,7 @@ package amp_ref_model_pkg;
       case (cmd.op)
         ADM_STATE: begin
           if (cmd.instrument >= NumInstruments) status = CMT_BAD_INSTRUMENT;
-          else if (cmd.state != TS_HALTED && cmd.state != TS_CONTINUOUS) status = CMT_BAD_STATE;
+          else if (cmd.state == trading_state_e'(3)) status = CMT_BAD_STATE;
           else if (cmd.state != TS_HALTED && live[cmd.instrument].cfg.tick == 0)
             status = CMT_BAD_TICK;
           if (status == CMT_OK) begin

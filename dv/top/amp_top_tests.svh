@@ -297,7 +297,7 @@ task test_admin_status();
   open_session(0, 1, 11);
   admin(ADM_STATE, 0, TS_CONTINUOUS);  // BAD_TICK
   admin(ADM_STATE, NumInstruments, TS_HALTED);  // BAD_INSTRUMENT
-  admin(ADM_STATE, 0, TS_AUCTION);  // BAD_STATE
+  admin(ADM_STATE, 0, TS_AUCTION);  // BAD_TICK
   admin(ADM_STATE, 0, 3);
   admin(ADM_STATE, 0, TS_HALTED);  // OK, already halted
   shadow_write(0, instrument_config(0, 10, 100, 200, 1000, 0, MRT_OFF));
