@@ -529,12 +529,98 @@ mass cancel      for instrument 255, the session's orders as for SESSION_DOWN. F
 Call auction
 ------------
 
-A transition from call auction to continuous first uncrosses the book. The
-uncross price gives the largest executable volume, then the smallest
-imbalance, then the price nearest the reference price, then the lower price.
-Orders execute at that price in price-time order. STP applies with the later
-entered order as the aggressor, and the uncross repeats while the book still
-crosses. The reference price becomes the last uncross price.
+In call auction the book collects orders without matching. Limit orders and
+replaces are accepted and rest at their levels even where they cross the other
+side. IOC, FOK and market orders are rejected with STATE, and cancels work as
+in continuous trading. A book left crossed by the auction stays crossed while
+the instrument is halted.
+
+Every STATE command into continuous, from call auction or from halted, first
+uncrosses the book. The command holds the engine until the uncross ends, and
+its admin report carries the outcome.
+
+Uncross price
+^^^^^^^^^^^^^
+
+We choose the price among the levels from the best ask up to the best bid.
+Every level of that range is a candidate, whether it holds orders or not. At
+level ``p`` the cumulative bid is the open quantity of all bids at ``p`` and
+above, and the cumulative ask that of all asks at ``p`` and below. The
+executable volume is the smaller of the two and the imbalance is their
+difference. Outside the range one of the sums is zero, so no level there can
+win. The rules below are applied in order, each only among the levels that tie
+on the rules before it.
+
+==== ===========================================
+rule the uncross level has
+==== ===========================================
+1    the largest executable volume
+2    the smallest imbalance
+3    the price nearest the reference price
+4    the lower price
+==== ===========================================
+
+Execution
+^^^^^^^^^
+
+Bids at the uncross level and above are taken in price-time order, the best
+level first and each level from its oldest order. Asks at the uncross level
+and below are taken the same way. The first bid and the first ask form a pair,
+which fills at the uncross price for the smaller of the two open quantities.
+An order filled completely leaves the book, and the next order of its side
+joins the next pair. Execution ends when the executable volume has filled or
+when either side has no order left in range.
+
+When the two orders of a pair have the same account and STP is not off, the
+later-entered order (the larger entry sequence number) counts as the aggressor
+and the pair does not fill.
+
+============== ==============================================
+mode           cancelled with reason STP
+============== ==============================================
+cancel resting the earlier-entered order
+cancel aggr.   the later-entered order
+cancel both    both, the earlier-entered order first
+============== ==============================================
+
+An order that is not yet eligible under MRT is never cancelled by STP. In
+modes cancel resting and cancel aggressor the other order of the pair is
+cancelled in its place when that one is eligible, and in mode cancel both only
+the eligible order is cancelled. When neither order of the pair can be
+cancelled, the later-entered order is passed over for the rest of the pass and
+keeps its place in its level, and the earlier-entered order meets the next
+order of the other side. MRT never blocks a fill.
+
+Passes
+^^^^^^
+
+A pass is one choice of price and one execution. Self-trade cancels and
+passed-over orders can leave the book crossed after a pass, so another pass
+with a new price follows while the book crosses and the last pass filled or
+cancelled at least one order. The uncross ends in one of two ways:
+
+* the book no longer crosses, the state becomes continuous and the status is
+  OK;
+* the book still crosses after a pass that changed nothing, the state does not
+  change and the status is BOOK_CROSSED. Fills and cancels of the earlier
+  passes stand.
+
+The reference price becomes the uncross price of the last pass that filled.
+An uncross without fills leaves it unchanged. A commit copies the shadow's
+reference price over it.
+
+The reports and market data of a STATE command with an uncross are, in order:
+
+* for each fill, a FILL of the later-entered order, a FILL of the other, both
+  at the uncross price with one match ID, and a trade message with the side of
+  the later-entered order;
+* for each self-trade cancel, a CANCELLED with reason STP, with the fields of
+  a CANCELLED of a resting order;
+* one level message for each level where orders were filled or cancelled, when
+  the execution leaves that level or ends in it. Within one step, and at the
+  end of a pass, the bid level comes before the ask level;
+* the ADMIN report with the final status, and the state message when the
+  status is OK.
 
 Admin commands
 ==============
@@ -546,9 +632,10 @@ with its status.
 ============= ========================================================================
 command       effect and checks, in order
 ============= ========================================================================
-STATE         BAD_INSTRUMENT, BAD_STATE (a state not available), BAD_TICK (the live
-              tick is 0 and the new state is not halted); then the state changes and
-              a state message goes out on market data
+STATE         BAD_INSTRUMENT, BAD_STATE (state 3), BAD_TICK (the live tick is 0 and
+              the new state is not halted); then the state changes and a state
+              message goes out on market data, after the uncross for a change into
+              continuous (BOOK_CROSSED when the book stays crossed)
 COMMIT        BAD_INSTRUMENT, NOT_HALTED, BAD_TICK (tick 0), BAD_LOT (lot 0),
               BAD_BAND (band_low above band_high, or the span not a multiple of tick),
               BAND_TOO_WIDE (span over 511 ticks), DWELL_TOO_LONG (over 15 buckets),
@@ -574,9 +661,11 @@ code status
 9    WHEEL_NOT_EMPTY
 10   BAD_SHIFT
 11   BAD_STATE
+12   BOOK_CROSSED
 ==== ================
 
-A refused command changes nothing.
+A refused command changes nothing. The fills and cancels of an uncross that ends with
+BOOK_CROSSED stand.
 
 Reports
 =======
