@@ -124,7 +124,7 @@ module amp_auction_scan_tb;
     longint   best_distance;
     int       finalists             [        $];
     int       narrowed              [        $];
-    result = '{default: 0};
+    result = '{crossed: 1'b0, level: 0, price: 0, volume: '0, rule: RULE_VOLUME};
     result.crossed = best_bid.valid && best_ask.valid && high >= low;
     if (!result.crossed) return result;
     for (int level = low; level <= high; level++) begin
