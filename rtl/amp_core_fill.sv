@@ -16,6 +16,10 @@ module amp_core_fill
     output fill_result_t result,
     output logic         active,
 
+    // shared match ID counter, last ID given
+    input  logic [MatchIdWidth-1:0] match_id,
+    output logic                    match_take,
+
     // price ladder
     output logic               level_rd_en,
     output level_addr_t        level_rd_addr,
@@ -343,7 +347,6 @@ module amp_core_fill
   qty_t filled_q;
   qty_t fill_qty_q;
   logic rest_full_q;
-  logic [MatchIdWidth-1:0] match_id_q;
   logic [MatchIdWidth-1:0] fill_match_q;
   logic level_md_q;  // an emptied level still owes its update
   price_t level_md_price_q;
@@ -401,6 +404,7 @@ module amp_core_fill
   end
 
   assign queue_pop = load_level;
+  assign match_take = step_start && !dry_q && !stp_cancel_resting && !stp_cancel_aggressor;
   assign finish_go = state_q == WALK_FINISH && phase == 2'd1 &&
                      (dry_q || out_room >= 6'(ItemsPerEvent));
 
@@ -414,7 +418,6 @@ module amp_core_fill
       level_md_q <= 1'b0;
       survivor_q <= 1'b0;
       go_count_q <= '0;
-      match_id_q <= '0;
       dry_q      <= 1'b0;
     end else begin
       unique case (state_q)
@@ -441,9 +444,6 @@ module amp_core_fill
             step_q     <= 1'b1;
             level_md_q <= 1'b0;
             stop_q     <= stp_cancel_aggressor;
-            if (!dry_q && !stp_cancel_resting && !stp_cancel_aggressor) begin
-              match_id_q <= match_id_q + 1'b1;
-            end
           end else if (phase == 2'd3) begin
             step_q <= 1'b0;
           end
@@ -521,7 +521,7 @@ module amp_core_fill
         fill_qty_q  <= fill_qty;
         rest_full_q <= resting_leaves <= leaves_q;
       end
-      fill_match_q <= stp_cancel_resting || stp_cancel_aggressor ? '0 : match_id_q + 1'b1;
+      fill_match_q <= stp_cancel_resting || stp_cancel_aggressor ? '0 : match_id + 1'b1;
     end
   end
 

@@ -21,6 +21,14 @@ module amp_core_issue
     output bucket_t        held_bucket,
     output logic     [1:0] phase,         // issue slots end in phase 3
 
+    // uncross of a held state command, run while the stages are empty
+    input  logic           uncross_wait,   // instrument control waits for the outcome
+    output logic           uncross_start,
+    output vevent_t        uncross_vev,
+    input  logic           uncross_busy,
+    input  logic           uncross_done,
+    input  commit_status_e uncross_status,
+
     // best prices, still while the instrument has no event in flight
     input best_t                      best_bid [NumInstruments],
     input best_t                      best_ask [NumInstruments],
@@ -84,6 +92,10 @@ module amp_core_issue
   end
 
   always_ff @(posedge clk) begin
+    if (uncross_done) begin
+      held_vev_q.uncross      <= 1'b0;
+      held_vev_q.admin_status <= uncross_status;
+    end
     if (accept) begin
       held_vev_q      <= vev;
       held_op_q       <= core_op(vev.ev);
@@ -114,10 +126,11 @@ module amp_core_issue
   assign opposite_best = held_side ? best_bid[held_vev_q.instrument]
                                    : best_ask[held_vev_q.instrument];
 
-  // a buy crosses at or above the best ask, a sell at or below the best bid
+  // A buy crosses at or above the best ask, a sell at or below the best bid.
+  // Orders of an instrument in call auction rest without matching.
   always_comb begin
     held_cross = 1'b0;
-    if (held_orders && opposite_best.valid) begin
+    if (held_orders && opposite_best.valid && held_vev_q.cfg.state != TS_AUCTION) begin
       held_cross = held_side ? (held_limit_q <= opposite_best.level)
                              : (held_limit_q >= opposite_best.level);
     end
@@ -208,14 +221,27 @@ module amp_core_issue
     end
   end
 
-  assign inject_take = inject_valid && !barrier_q && !freeze && phase_q == 2'd3 && room_ok &&
-                       !hc_busy;
+  assign inject_take = inject_valid && !barrier_q && !uncross_busy && !freeze && phase_q == 2'd3 &&
+                       room_ok && !hc_busy;
+
+  // UNCROSS
+  // A state command that owes an uncross starts it once the book is quiet and
+  // waits until it is done. It then issues as a plain barrier with the
+  // uncross status.
+  logic held_uncross;
+
+  assign held_uncross = held_valid_q && held_op_q == OP_ADMIN && held_vev_q.uncross;
+  assign uncross_start = held_uncross && uncross_wait && !uncross_busy && !uncross_done &&
+                         !barrier_q && !freeze && !hold && !inject_valid && issue_quiet;
+  assign uncross_vev = held_vev_q;
 
   always_comb begin
     fire_held    = 1'b0;
     fire_barrier = 1'b0;
     if (held_valid_q && !barrier_q && !freeze && !hold && !inject_valid) begin
-      if (held_book && instrument_busy) begin
+      if (held_uncross || uncross_busy) begin
+        fire_held = 1'b0;
+      end else if (held_book && instrument_busy) begin
         fire_held = 1'b0;
       end else if (held_barrier) begin
         fire_held    = (held_cross ? cross_quiet : issue_quiet) && room_ok;
@@ -261,7 +287,7 @@ module amp_core_issue
       book_idle <= 1'b0;
     end else begin
       book_idle <= book_quiet && !held_valid_q && !barrier_q && !accept && !fire && !hold &&
-                   !inject_valid;
+                   !inject_valid && !uncross_busy;
     end
   end
 

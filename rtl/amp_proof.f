@@ -2,6 +2,7 @@
 rtl/amp_pkg.sv
 rtl/amp_instr_pkg.sv
 rtl/amp_core_pkg.sv
+rtl/amp_auction_pkg.sv
 rtl/amp_ram_pkg.sv
 rtl/amp_ladder_pkg.sv
 rtl/amp_ram_flops.sv
@@ -51,6 +52,10 @@ rtl/amp_core_stage_lookup.sv
 rtl/amp_core_stage_update.sv
 rtl/amp_core_stp.sv
 rtl/amp_core_fill.sv
+rtl/amp_auction.sv
+rtl/amp_auction_side.sv
+rtl/amp_auction_exec.sv
+rtl/amp_auction_uncross.sv
 rtl/amp_core_report.sv
 rtl/amp_core_queues.sv
 rtl/amp_core_hc.sv

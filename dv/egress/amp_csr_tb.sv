@@ -44,14 +44,15 @@ module amp_csr_tb #(
   localparam logic [15:0] RegEventCountHigh = 16'h0514;
   localparam logic [15:0] RegFillCountLow = 16'h0518;
   localparam logic [15:0] RegFillCountHigh = 16'h051C;
-  localparam logic [15:0] RegStpCancelCountHigh = 16'h0544;
+  localparam logic [15:0] RegRelocationCountHigh = 16'h0554;
   localparam logic [15:0] RegLaneHealth = 16'h0600;
   localparam logic [15:0] RegLaneEvents = 16'h0700;
   localparam logic [15:0] RegRejectCount = 16'h0800;
 
   // 64-bit counters from EVENT_COUNT_LOW on, a low and a high word each: events, fills, mass
-  // cancels, deferred cancels, fired, fired late and self-trade cancels
-  localparam int unsigned WideCounters = 7;
+  // cancels, deferred cancels, fired, fired late, self-trade cancels, uncrosses and directory
+  // relocations
+  localparam int unsigned WideCounters = 9;
   // lane counters: accepted messages, timeouts and rejoins
   localparam int unsigned LaneCounters = 3;
 
@@ -106,6 +107,7 @@ module amp_csr_tb #(
   logic           [NumLanes-1:0] lane_timeout_pulse;
   logic           [NumLanes-1:0] lane_rejoin_pulse;
   book_count_t                   book_count;
+  logic                          dir_relocated;
   wheel_status_t                 wheel_status;
   commit_status_e                last_commit_status;
   instr_t                        last_commit_instrument;
@@ -163,6 +165,7 @@ module amp_csr_tb #(
       .lane_timeout_pulse    (lane_timeout_pulse),
       .lane_rejoin_pulse     (lane_rejoin_pulse),
       .book_count            (book_count),
+      .dir_relocated         (dir_relocated),
       .wheel_status          (wheel_status),
       .last_commit_status    (last_commit_status),
       .last_commit_instrument(last_commit_instrument),
@@ -491,7 +494,7 @@ module amp_csr_tb #(
       lane = (addr - RegLaneEvents) / 8;
       return counter_value(CounterLane, (addr[2] ? 2 : 1) * NumLanes + lane);
     end
-    if (addr >= RegEventCountLow && addr <= RegStpCancelCountHigh) begin
+    if (addr >= RegEventCountLow && addr <= RegRelocationCountHigh) begin
       int unsigned counter = (addr - RegEventCountLow) / 8;
       if (addr[2]) return wide_high_latch[counter];
       begin
@@ -570,6 +573,7 @@ module amp_csr_tb #(
     late_rej_valid     <= 1'b0;
     late_rej_ready     <= 1'b0;
     book_count         <= '0;
+    dir_relocated      <= 1'b0;
     if ((pulses_on || current_cycle() == force_cycle) && rst_n) begin
       automatic bit forced = current_cycle() == force_cycle;
       pulse_entry_t entry;
@@ -607,8 +611,10 @@ module amp_csr_tb #(
         count.fired       = entry.wide[4];
         count.fire_late   = entry.wide[5];
         count.stp_cancel  = entry.wide[6];
-        count.reject      = draw_pulse(forced);
-        count.reason      = reason_e'(rand32() % pulse_reason_limit);
+        count.uncross     = entry.wide[7];
+        dir_relocated <= entry.wide[8];
+        count.reject = draw_pulse(forced);
+        count.reason = reason_e'(rand32() % pulse_reason_limit);
         book_count <= count;
         if (count.reject && count.reason < NumReasonCounters) entry.reject[count.reason]++;
       end
@@ -791,7 +797,7 @@ module amp_csr_tb #(
       16'h0410,
       16'h0504,
       16'h050C,
-      16'h0548,
+      16'h0558,
       16'h06FC,
       16'h07FC,
       16'h0900,

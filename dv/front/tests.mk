@@ -67,3 +67,8 @@ TESTS += dir_churn
 dir_churn_TOP  := amp_order_directory_tb
 dir_churn_F    := dv/front/dir_tb.f
 dir_churn_ARGS := +seed=8 +test=churn
+
+TESTS += instr_states
+instr_states_TOP  := amp_instrument_ctrl_tb
+instr_states_F    := dv/front/instr_tb.f
+instr_states_ARGS := +seed=7 +test=states
