@@ -269,7 +269,9 @@ package amp_core_model_pkg;
       longint p;
       i = int'(ev.msg.instrument);
       p = longint'(ev.msg.price);
-      if (state[i] != TS_CONTINUOUS) return RSN_STATE;
+      if (state[i] == TS_HALTED) return RSN_STATE;
+      if (state[i] == TS_AUCTION && ev.msg.kind == MSG_NEW && ev.msg.order_type != ORD_LIMIT)
+        return RSN_STATE;
       if (ev.msg.qty == 0) return RSN_QTY_ZERO;
       if (ev.msg.qty > live[i].max_qty) return RSN_QTY_MAX;
       if (!market && (p < longint'(live[i].band_low) || p > longint'(live[i].band_high)))
@@ -288,6 +290,8 @@ package amp_core_model_pkg;
       int level;
       int lk;
       opposite = 1 - side;
+      // call auction: orders rest without matching
+      if (state[instrument] == TS_AUCTION) return;
       while (leaves != 0) begin
         level = best_level(instrument, opposite);
         if (level < 0) break;
@@ -572,7 +576,7 @@ package amp_core_model_pkg;
         ADM_STATE: begin
           if (i >= NumInstruments) status = CMT_BAD_INSTRUMENT;
           else if (a.state == trading_state_e'(3)) status = CMT_BAD_STATE;
-          else if (a.state == TS_CONTINUOUS && live[i].tick == 0) status = CMT_BAD_TICK;
+          else if (a.state != TS_HALTED && live[i].tick == 0) status = CMT_BAD_TICK;
         end
         ADM_COMMIT: begin
           instr_cfg_t s;

@@ -365,6 +365,7 @@ module amp_engine_tb;
   // TESTS
   // ---------------------------------------------------------------------------
   `include "amp_engine_tests.svh"
+  `include "amp_engine_auction_tests.svh"
 
   // watchdog
   longint watchdog_limit;

@@ -820,6 +820,8 @@ task automatic run_test(string name);
     "latency":    test_latency();
     "stp":        test_stp();
     "stp_rate":   test_stp_rate();
+    "auction":    test_auction();
+    "auction_reset": test_auction_reset();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask

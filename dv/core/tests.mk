@@ -102,3 +102,13 @@ TESTS += core_wheel_full
 core_wheel_full_TOP  := amp_defer_tb
 core_wheel_full_F    := dv/core/defer_tb_proof.f
 core_wheel_full_ARGS := +seed=4 +test=full
+
+TESTS += core_auction
+core_auction_TOP  := amp_engine_tb
+core_auction_F    := dv/core/core_tb.f
+core_auction_ARGS := +seed=1 +test=auction
+
+TESTS += core_auction_reset
+core_auction_reset_TOP  := amp_engine_tb
+core_auction_reset_F    := dv/core/core_tb.f
+core_auction_reset_ARGS := +seed=1 +test=auction_reset
