@@ -46,8 +46,8 @@ amp_order_directory    1      (lane, session, client order ID) to handle,      2
 amp_order_store        1      order records, level links, session lists,       handle-indexed RAMs
                               free list, engine session table
 amp_price_ladder       1      level records, occupancy bitmaps, best prices    level RAMs, summary flops
-amp_match_core         1      issue scoreboard, book stages, fill loop,        scoreboard, fill loop state
-                              order types, replace, reports
+amp_match_core         1      issue scoreboard, book stages, fill loop,        scoreboard, fill loop state,
+                              order types, replace, uncross, reports           uncross passes, match ID counter
 amp_mrt                1      eligibility and level bitmap realignment         none
 amp_publisher          1      report and market-data formatting, numbering,    output FIFOs
                               reject merge
@@ -93,7 +93,8 @@ Issue
    stages has the same instrument or the same directory set in either bank.
    Barrier events wait for empty book stages and hold everything behind them
    until they finish. These are crossing orders, mass cancels, admin events,
-   lane-down events and time events. The issue stage also feeds cancels by
+   lane-down events and time events. A state command that owes an uncross
+   runs it at issue before it enters the stages. The issue stage also feeds cancels by
    handle into the stages, from the timer wheel or from a walk, at the normal
    rate of one per 4-cycle slot.
 
@@ -114,7 +115,7 @@ the order record, the quantities, the level links (next and previous) and the
 session links (next and previous, with the order's instrument and side
 beside the link). The free list has its own RAM rather than being threaded
 through the level-next RAM, because the level-next port belongs to the fill
-loop.
+loop, the walker and the uncross.
 
 The price ladder keeps a pointer record (head, tail, count), an aggregate
 quantity and an MRT record per instrument, side and level, in separate RAMs.
@@ -245,3 +246,43 @@ The fill loop compares the aggressor's account with the resting order's
 stored account before each fill. A resting order that STP cancels is taken
 off its level exactly as a completely filled one, in the same number of
 cycles. The FOK dry pass applies the same decision and writes nothing.
+
+Call auction
+============
+
+In call auction the issue stage never classifies an order as crossing, so
+limit orders and replaces rest through the ordinary book stages. The uncross
+belongs to the STATE command into continuous. Instrument control sends that
+command with the uncross flag and the state unchanged, and holds every later
+event until the match core reports the outcome. Only then does it write the
+state and, after a pass that filled, the new reference price.
+
+The command waits in the issue register until the stages, the fill loop and
+the free and occupancy queues are empty and no drain or walk holds the
+engine. The issue stage then starts the uncross unit and keeps the command
+back while it runs. When it ends, the command takes the uncross status in
+place of its own and issues as an ordinary barrier, so its ADMIN report and
+state message follow every report of the uncross. The uncross has three parts:
+
+* The scan reads the ask aggregates from the best ask up to the best bid and
+  then the bid aggregates back down, one level per cycle, and keeps the best
+  candidate by the four rules of the specification.
+* The executor runs a bid side and an ask side, each of which looks ahead
+  along its levels and orders while the other takes its turn. Pairing takes
+  one 6-cycle step, in which each side owns its own cycles of every port, so
+  a pair of fills costs 6 cycles.
+* Repeat control waits after each pass until the instrument's best prices
+  have settled and starts another scan while the book crosses and the pass
+  changed something.
+
+The uncross runs only while the stages are empty, so it uses the book ports
+of the fill loop (the level port, the search, the order record and quantity
+ports, the level links, the directory and the session, free and occupancy
+queues) without meeting any other requester. A busy flop selects it on each
+port, so the address paths gain no compare. The executor also writes the
+level-next port, which only the stages write otherwise, to relink orders that
+STP passed over. The fill loop and the uncross share one match ID counter in
+the match core. The match core keeps the timestamp of the last message event
+it accepted, and the uncross judges MRT at that time. A reset clears the
+uncross and the hand-off in instrument control, and the command is lost with
+every other event in flight.

@@ -53,7 +53,7 @@ First review
        continuous trading.
      - serious
      - The uncross repeats while the book crosses.
-     - not yet written (auction not built)
+     - ``auction_exec_dr5``, ``auction_exec_stp``, ``core_auction``
    * - DR-6
      - A bitmap cleared under a short dwell lets a mass cancel skip the check after
        a commit raises the dwell; a bucket shift written mid-stream mis-slots
@@ -127,7 +127,7 @@ First review
      - The uncross scanned all 1,024 levels.
      - minor
      - Scan only from the best ask to the best bid.
-     - not yet written (auction not built)
+     - ``auction_scan_narrow``, ``auction_scan_wide``
    * - DR-18
      - A price-moving replace needed five occupancy RAM accesses.
      - minor

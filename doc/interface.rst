@@ -612,6 +612,13 @@ cancelled, the later-entered order is passed over for the rest of the pass and
 keeps its place in its level, and the earlier-entered order meets the next
 order of the other side. MRT never blocks a fill.
 
+Eligibility in an uncross is judged at the timestamp of the last message event
+the engine executed before the STATE command, accepted or rejected, and not at
+the command's own stamp. The stamp of an admin event moves with time events,
+which follow the time bus, so it would make the outcome depend on timing. Time,
+admin and lane-down events and deferred cancels do not move this timestamp,
+and it is 0 after reset.
+
 Passes
 ^^^^^^
 
@@ -626,22 +633,10 @@ cancelled at least one order. The uncross ends in one of two ways:
   change and the status is BOOK_CROSSED. Fills and cancels of the earlier
   passes stand.
 
-The reference price becomes the uncross price of the last pass that filled.
-An uncross without fills leaves it unchanged. A commit copies the shadow's
-reference price over it.
-
-The reports and market data of a STATE command with an uncross are, in order:
-
-* for each fill, a FILL of the later-entered order, a FILL of the other, both
-  at the uncross price with one match ID, and a trade message with the side of
-  the later-entered order;
-* for each self-trade cancel, a CANCELLED with reason STP, with the fields of
-  a CANCELLED of a resting order;
-* one level message for each level where orders were filled or cancelled, when
-  the execution leaves that level or ends in it. Within one step, and at the
-  end of a pass, the bid level comes before the ask level;
-* the ADMIN report with the final status, and the state message when the
-  status is OK.
+The reference price becomes the uncross price of the last pass that filled,
+also when the status is BOOK_CROSSED. An uncross without fills leaves it
+unchanged. A commit copies the shadow's reference price over it. The reports
+and market data of an uncross are given under Reports and Market data.
 
 Admin commands
 ==============
@@ -766,6 +761,11 @@ Reports of one event are contiguous and in this order:
 * SESSION_DOWN with the cancel flag, and STATE with the purge flag, give their
   ADMIN report and then a CANCELLED (reason DISCONNECT or PURGE) for each
   order they cancel;
+* a STATE command with an uncross gives the reports of its passes in the
+  order of the pairs, and then its ADMIN report with the uncross status. A pair
+  that fills gives a FILL of the later-entered order and then a FILL of the
+  other, both at the uncross price. A pair that STP stops gives a CANCELLED
+  with reason STP for each order it cancels, the earlier-entered order first;
 * a deferred cancel that takes effect gives, ahead of the event that made it
   due, one CANCELLED with reason DEFERRED or one DEFER_LATE.
 
@@ -786,8 +786,12 @@ carries only the lane besides its counts. A LANE_REJECT carries the received typ
 reason, lane, session, instrument, timestamp and client order ID, and zero
 elsewhere. The state byte of market data is zero except in state messages.
 
-Match IDs count fills from 1 after reset. Each fill's two reports and its trade
-message carry the same match ID.
+Match IDs count fills from 1 after reset, the fills of crossing orders and of
+uncrosses in one series. Each fill's two reports and its trade message carry
+the same match ID. Every report and message of an uncross carries the
+sequence number and timestamp of its STATE command. Its FILL reports carry the
+fields of the filled order as a FILL of a resting order does, and its STP
+cancels those of a CANCELLED of a resting order.
 
 Market data
 ===========
@@ -814,8 +818,17 @@ message per fill and then one level message when the loop leaves that level or
 ends. It then produces one level message for the level where its order rests or
 from which a cancel or replace removed an order (old level first, for a replace
 that moves). A walk, and a deferred cancel that takes effect, give one level
-message after each order they cancel. Every accepted STATE command produces one state message, also when
-the instrument was already in that state.
+message after each order they cancel.
+
+An uncross gives a trade message per fill, with the side of the later-entered
+order, and one level message for each level where orders were filled or
+cancelled, when the execution leaves that level or ends in it. Within one pair,
+and at the end of a pass, the bid level comes before the ask level. The state
+message follows the ADMIN report.
+
+Every accepted STATE command produces one state message, also when the
+instrument was already in that state, except a command whose uncross ends with
+BOOK_CROSSED.
 
 Sequence numbers and merge
 ==========================

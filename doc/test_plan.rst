@@ -35,10 +35,11 @@ Areas
        admin and lane-down order, release rate and latency, and one test per
        counterexample of the Murphi models
    * - instrument control
-     - ``instr_*`` (6)
+     - ``instr_*`` (7)
      - every validation reason and boundary, the level index over random bands,
-       commit and bucket-shift statuses, admin events waiting for the book, and
-       a live table read in the cycle of a commit
+       commit and bucket-shift statuses, admin events waiting for the book, a
+       live table read in the cycle of a commit, and the call auction states
+       with the uncross hand-off
    * - directory
      - ``dir_*`` (8)
      - random traffic against a map, keys built to collide in both banks, the
@@ -57,6 +58,14 @@ Areas
        traffic with backpressure, throughput and fill rate, a book near 32,768
        orders turning over until 50 adds found both sets full, and directory
        moves by crossing adds
+   * - call auction
+     - ``auction_*`` (11), ``core_auction*`` (2)
+     - the uncross level against a brute-force scan over narrow and full-width
+       crosses, every tie rule, the execution, STP in every mode with MRT and
+       DR-5 against a queue model of both sides, backpressure, reset in
+       mid-uncross, the fill rate, and at the engine the reports of an uncross,
+       MRT judged at the last message time, BOOK_CROSSED and a reset in
+       mid-uncross
    * - publisher and registers
      - ``pub_*``, ``csr_*`` (8)
      - byte layouts of both streams, the reject merge between events, numbering,
@@ -89,8 +98,6 @@ These cases wait for features that are not built yet, or for a fix.
   turn, and a mass cancel over an order with a pending deferred cancel (DR-14).
 * STP in each mode against an MRT-ineligible resting order, in the fill loop
   and in the FOK check (DR-8).
-* The uncross of a book that still crosses after STP cancels, and the uncross
-  time of a narrow and a full-width cross (DR-5, DR-17).
 * A session with 32,767 orders on one instrument and one on another sending a
   mass cancel for the second, against the stated walk bound (DR-12).
 * Proofs at one instrument, eight levels and sixteen orders that every handle is
