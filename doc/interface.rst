@@ -560,12 +560,93 @@ walk wait, and egress backpressure during a walk stalls it without loss.
 Call auction
 ------------
 
-A transition from call auction to continuous first uncrosses the book. The
-uncross price gives the largest executable volume, then the smallest
-imbalance, then the price nearest the reference price, then the lower price.
-Orders execute at that price in price-time order. STP applies with the later
-entered order as the aggressor, and the uncross repeats while the book still
-crosses. The reference price becomes the last uncross price.
+In call auction the book collects orders without matching. Limit orders and
+replaces are accepted and rest at their levels even where they cross the other
+side. IOC, FOK and market orders are rejected with STATE, and cancels work as
+in continuous trading. A book left crossed by the auction stays crossed while
+the instrument is halted.
+
+Every STATE command into continuous, from call auction or from halted, first
+uncrosses the book. The command holds the engine until the uncross ends, and
+its admin report carries the outcome.
+
+Uncross price
+^^^^^^^^^^^^^
+
+We choose the price among the levels from the best ask up to the best bid.
+Every level of that range is a candidate, whether it holds orders or not. At
+level ``p`` the cumulative bid is the open quantity of all bids at ``p`` and
+above, and the cumulative ask that of all asks at ``p`` and below. The
+executable volume is the smaller of the two and the imbalance is their
+difference. Outside the range one of the sums is zero, so no level there can
+win. The rules below are applied in order, each only among the levels that tie
+on the rules before it.
+
+==== ===========================================
+rule the uncross level has
+==== ===========================================
+1    the largest executable volume
+2    the smallest imbalance
+3    the price nearest the reference price
+4    the lower price
+==== ===========================================
+
+Execution
+^^^^^^^^^
+
+Bids at the uncross level and above are taken in price-time order, the best
+level first and each level from its oldest order. Asks at the uncross level
+and below are taken the same way. The first bid and the first ask form a pair,
+which fills at the uncross price for the smaller of the two open quantities.
+An order filled completely leaves the book, and the next order of its side
+joins the next pair. Execution ends when the executable volume has filled or
+when either side has no order left in range.
+
+When the two orders of a pair have the same account and STP is not off, the
+later-entered order (the larger entry sequence number) counts as the aggressor
+and the pair does not fill.
+
+============== ==============================================
+mode           cancelled with reason STP
+============== ==============================================
+cancel resting the earlier-entered order
+cancel aggr.   the later-entered order
+cancel both    both, the earlier-entered order first
+============== ==============================================
+
+An order that is not yet eligible under MRT is never cancelled by STP. In
+modes cancel resting and cancel aggressor the other order of the pair is
+cancelled in its place when that one is eligible, and in mode cancel both only
+the eligible order is cancelled. When neither order of the pair can be
+cancelled, the later-entered order is passed over for the rest of the pass and
+keeps its place in its level, and the earlier-entered order meets the next
+order of the other side. MRT never blocks a fill.
+
+Eligibility in an uncross is judged at the timestamp of the last message event
+the engine executed before the STATE command, accepted or rejected, and not at
+the command's own stamp. The stamp of an admin event moves with time events,
+which follow the time bus, so it would make the outcome depend on timing. Time,
+admin and lane-down events and deferred cancels do not move this timestamp,
+and it is 0 after reset.
+
+Passes
+^^^^^^
+
+A pass is one choice of price and one execution. Self-trade cancels and
+passed-over orders can leave the book crossed after a pass, so another pass
+with a new price follows while the book crosses and the last pass filled or
+cancelled at least one order. The uncross ends in one of two ways:
+
+* the book no longer crosses, the state becomes continuous and the status is
+  OK;
+* the book still crosses after a pass that changed nothing, the state does not
+  change and the status is BOOK_CROSSED. Fills and cancels of the earlier
+  passes stand.
+
+The reference price becomes the uncross price of the last pass that filled,
+also when the status is BOOK_CROSSED. An uncross without fills leaves it
+unchanged. A commit copies the shadow's reference price over it. The reports
+and market data of an uncross are given under Reports and Market data.
 
 Admin commands
 ==============
@@ -577,9 +658,10 @@ with its status.
 ============= ========================================================================
 command       effect and checks, in order
 ============= ========================================================================
-STATE         BAD_INSTRUMENT, BAD_STATE (a state not available), BAD_TICK (the live
-              tick is 0 and the new state is not halted); then the state changes and
-              a state message goes out on market data
+STATE         BAD_INSTRUMENT, BAD_STATE (state 3), BAD_TICK (the live tick is 0 and
+              the new state is not halted); then the state changes and a state
+              message goes out on market data, after the uncross for a change into
+              continuous (BOOK_CROSSED when the book stays crossed)
 COMMIT        BAD_INSTRUMENT, NOT_HALTED, BAD_TICK (tick 0), BAD_LOT (lot 0),
               BAD_BAND (band_low above band_high, or the span not a multiple of tick),
               BAND_TOO_WIDE (span over 511 ticks), DWELL_TOO_LONG (over 15 buckets),
@@ -605,9 +687,11 @@ code status
 9    WHEEL_NOT_EMPTY
 10   BAD_SHIFT
 11   BAD_STATE
+12   BOOK_CROSSED
 ==== ================
 
-A refused command changes nothing.
+A refused command changes nothing. The fills and cancels of an uncross that ends with
+BOOK_CROSSED stand.
 
 Reports
 =======
@@ -687,6 +771,11 @@ Reports of one event are contiguous and in this order:
 * SESSION_DOWN with the cancel flag, and STATE with the purge flag, give their
   ADMIN report and then a CANCELLED (reason DISCONNECT or PURGE) for each
   order they cancel;
+* a STATE command with an uncross gives the reports of its passes in the
+  order of the pairs, and then its ADMIN report with the uncross status. A pair
+  that fills gives a FILL of the later-entered order and then a FILL of the
+  other, both at the uncross price. A pair that STP stops gives a CANCELLED
+  with reason STP for each order it cancels, the earlier-entered order first;
 * a deferred cancel that takes effect gives, ahead of the event that made it
   due, one CANCELLED with reason DEFERRED or one DEFER_LATE.
 
@@ -707,8 +796,12 @@ carries only the lane besides its counts. A LANE_REJECT carries the received typ
 reason, lane, session, instrument, timestamp and client order ID, and zero
 elsewhere. The state byte of market data is zero except in state messages.
 
-Match IDs count fills from 1 after reset. Each fill's two reports and its trade
-message carry the same match ID.
+Match IDs count fills from 1 after reset, the fills of crossing orders and of
+uncrosses in one series. Each fill's two reports and its trade message carry
+the same match ID. Every report and message of an uncross carries the
+sequence number and timestamp of its STATE command. Its FILL reports carry the
+fields of the filled order as a FILL of a resting order does, and its STP
+cancels those of a CANCELLED of a resting order.
 
 Market data
 ===========
@@ -735,8 +828,17 @@ message per fill and then one level message when the loop leaves that level or
 ends. It then produces one level message for the level where its order rests or
 from which a cancel or replace removed an order (old level first, for a replace
 that moves). A walk, and a deferred cancel that takes effect, give one level
-message after each order they cancel. Every accepted STATE command produces one state message, also when
-the instrument was already in that state.
+message after each order they cancel.
+
+An uncross gives a trade message per fill, with the side of the later-entered
+order, and one level message for each level where orders were filled or
+cancelled, when the execution leaves that level or ends in it. Within one pair,
+and at the end of a pass, the bid level comes before the ask level. The state
+message follows the ADMIN report.
+
+Every accepted STATE command produces one state message, also when the
+instrument was already in that state, except a command whose uncross ends with
+BOOK_CROSSED.
 
 Sequence numbers and merge
 ==========================

@@ -201,6 +201,10 @@ offset                 name                   access reset fields
 0x053C                 FIRE_LATE_COUNT_HIGH   RO     0     deferred cancels late, bits 63:32
 0x0540                 STP_CANCEL_COUNT_LOW   RO     0     self-trade cancels, bits 31:0
 0x0544                 STP_CANCEL_COUNT_HIGH  RO     0     self-trade cancels, bits 63:32
+0x0548                 UNCROSS_COUNT_LOW      RO     0     uncrosses finished, bits 31:0
+0x054C                 UNCROSS_COUNT_HIGH     RO     0     uncrosses finished, bits 63:32
+0x0550                 RELOCATION_COUNT_LOW   RO     0     directory entries moved, bits 31:0
+0x0554                 RELOCATION_COUNT_HIGH  RO     0     directory entries moved, bits 63:32
 0x0800 + 4 × *r*       REJECT_COUNT[*r*]      RO     0     rejects with reason code *r*
 ====================== ====================== ====== ===== =====================================
 
@@ -221,9 +225,14 @@ engine's cancels:
   came due;
 * the late counter counts deferred cancels that came due after their order had
   already left the book;
-* the self-trade counter counts orders cancelled by self-trade prevention.
+* the self-trade counter counts orders cancelled by self-trade prevention, in
+  the fill loop and in an uncross.
 
-These seven counters are 64 bits. A read of a low word latches the matching
+The uncross counter counts STATE commands that ran an uncross, whatever its
+status, and the relocation counter counts directory entries moved to their
+other set to make room for an add.
+
+These nine counters are 64 bits. A read of a low word latches the matching
 high word, so the high word read next belongs to the same value.
 
 A counter read returns every pulse that reached the block at least two cycles

@@ -56,6 +56,7 @@ module amp_csr
     input  logic           [        NumLanes-1:0] lane_rejoin_pulse,
     // engine status
     input  book_count_t                           book_count,
+    input  logic                                  dir_relocated,
     input  wheel_status_t                         wheel_status,
     input  commit_status_e                        last_commit_status,
     input  instr_t                                last_commit_instrument,
@@ -117,7 +118,9 @@ module amp_csr
   localparam int unsigned WideFired = 4;
   localparam int unsigned WideFireLate = 5;
   localparam int unsigned WideStpCancel = 6;
-  localparam int unsigned WideCounters = 7;
+  localparam int unsigned WideUncross = 7;
+  localparam int unsigned WideRelocation = 8;
+  localparam int unsigned WideCounters = 9;
   localparam int unsigned WideSlots = 2 ** $clog2(WideCounters);
 
   // 32-bit lane counters
@@ -492,6 +495,8 @@ module amp_csr
   assign wide_pulse[WideFired] = book_count.fired;
   assign wide_pulse[WideFireLate] = book_count.fire_late;
   assign wide_pulse[WideStpCancel] = book_count.stp_cancel;
+  assign wide_pulse[WideUncross] = book_count.uncross;
+  assign wide_pulse[WideRelocation] = dir_relocated;
 
   assign lane_pulse[LaneAccept] = lane_accept_pulse;
   assign lane_pulse[LaneTimeout] = lane_timeout_pulse;

@@ -51,6 +51,11 @@ module amp_engine
   event_cfg_t                              ctrl_core_cfg_rd_data;
   logic                                    core_ctrl_cfg_rd_en;
   instr_t                                  core_ctrl_cfg_rd_instrument;
+  logic                                    ctrl_core_uncross_wait;
+  logic                                    core_ctrl_uncross_done;
+  commit_status_e                          core_ctrl_uncross_status;
+  logic                                    core_ctrl_uncross_ref_valid;
+  price_t                                  core_ctrl_uncross_ref_price;
 
   logic                                    core_dir_req_valid;
   dir_req_t                                core_dir_req;
@@ -162,7 +167,12 @@ module amp_engine
       .instr_state           (instr_state),
       .cfg_rd_en             (core_ctrl_cfg_rd_en),
       .cfg_rd_instrument     (core_ctrl_cfg_rd_instrument),
-      .cfg_rd_data           (ctrl_core_cfg_rd_data)
+      .cfg_rd_data           (ctrl_core_cfg_rd_data),
+      .uncross_wait          (ctrl_core_uncross_wait),
+      .uncross_done          (core_ctrl_uncross_done),
+      .uncross_status        (core_ctrl_uncross_status),
+      .uncross_ref_valid     (core_ctrl_uncross_ref_valid),
+      .uncross_ref_price     (core_ctrl_uncross_ref_price)
   );
 
   // ---------------------------------------------------------------------------
@@ -177,6 +187,11 @@ module amp_engine
       .bucket_shift     (bucket_shift),
       .admin_wait       (ctrl_core_admin_wait),
       .admin_ts         (ctrl_core_admin_ts),
+      .uncross_wait     (ctrl_core_uncross_wait),
+      .uncross_done     (core_ctrl_uncross_done),
+      .uncross_status   (core_ctrl_uncross_status),
+      .uncross_ref_valid(core_ctrl_uncross_ref_valid),
+      .uncross_ref_price(core_ctrl_uncross_ref_price),
       .dir_req_valid    (core_dir_req_valid),
       .dir_req          (core_dir_req),
       .dir_resp_valid   (dir_core_resp_valid),

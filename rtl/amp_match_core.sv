@@ -13,6 +13,13 @@ module amp_match_core
     input  logic          admin_wait,    // admin command at the quiet point, at admin_ts
     input  ts_t           admin_ts,
 
+    // uncross of a state command into continuous
+    input  logic           uncross_wait,
+    output logic           uncross_done,
+    output commit_status_e uncross_status,
+    output logic           uncross_ref_valid,
+    output price_t         uncross_ref_price,
+
     // order directory
     output logic      dir_req_valid,
     output dir_req_t  dir_req,
@@ -288,6 +295,59 @@ module amp_match_core
   book_out_t                                                  fill_item;
   logic                                                       count_fill;
   logic                                                       count_stp_cancel;
+  logic                                                       fill_match_take;
+  logic              [        MatchIdWidth-1:0]               match_id_q;
+
+  // uncross
+  logic                                                       uncross_start;
+  vevent_t                                                    uncross_vev;
+  logic                                                       uncross_busy;
+  logic                                                       uncross_match_take;
+  logic                                                       uncross_level_rd_en;
+  level_addr_t                                                uncross_level_rd_addr;
+  logic                                                       uncross_level_wr_en;
+  level_addr_t                                                uncross_level_wr_addr;
+  level_ptr_t                                                 uncross_ptr_wdata;
+  agg_qty_t                                                   uncross_agg_wdata;
+  logic                                                       uncross_search_valid;
+  level_search_req_t                                          uncross_search_req;
+  logic                                                       uncross_order_rd_en;
+  handle_t                                                    uncross_order_rd_addr;
+  logic                                                       uncross_qty_wr_en;
+  handle_t                                                    uncross_qty_wr_addr;
+  order_qty_t                                                 uncross_qty_wdata;
+  logic                                                       uncross_lnext_rd_en;
+  handle_t                                                    uncross_lnext_rd_addr;
+  logic                                                       uncross_lnext_wr_en;
+  handle_t                                                    uncross_lnext_wr_addr;
+  handle_ptr_t                                                uncross_lnext_wdata;
+  logic                                                       uncross_lprev_wr_en;
+  handle_t                                                    uncross_lprev_wr_addr;
+  handle_ptr_t                                                uncross_lprev_wdata;
+  logic                                                       uncross_dir_valid;
+  dir_req_t                                                   uncross_dir_req;
+  logic                                                       uncross_sess_push;
+  session_req_t                                               uncross_sess_req;
+  logic                                                       uncross_free_push;
+  handle_t                                                    uncross_free_handle;
+  logic                                                       uncross_occ_push;
+  occ_req_t                                                   uncross_occ_req;
+  logic                                                       uncross_item_valid;
+  book_out_t                                                  uncross_item;
+  logic                                                       uncross_count_fill;
+  logic                                                       uncross_count_stp;
+
+  // removals and items of the fill loop or the uncross, which never run at once
+  logic                                                       loop_dir_valid;
+  dir_req_t                                                   loop_dir_req;
+  logic                                                       loop_sess_push;
+  session_req_t                                               loop_sess_req;
+  logic                                                       loop_free_push;
+  handle_t                                                    loop_free_handle;
+  logic                                                       loop_occ_push;
+  occ_req_t                                                   loop_occ_req;
+  logic                                                       loop_item_valid;
+  book_out_t                                                  loop_item;
 
   // queues
   logic              [                     5:0]               out_room;
@@ -336,6 +396,12 @@ module amp_match_core
       .held_valid      (held_valid),
       .held_bucket     (held_bucket),
       .phase           (phase),
+      .uncross_wait    (uncross_wait),
+      .uncross_start   (uncross_start),
+      .uncross_vev     (uncross_vev),
+      .uncross_busy    (uncross_busy),
+      .uncross_done    (uncross_done),
+      .uncross_status  (uncross_status),
       .best_bid        (best_bid),
       .best_ask        (best_ask),
       .best_busy       (best_busy),
@@ -693,6 +759,8 @@ module amp_match_core
       .done             (fill_done),
       .result           (fill_result),
       .active           (fill_active),
+      .match_id         (match_id_q),
+      .match_take       (fill_match_take),
       .level_rd_en      (fill_level_rd_en),
       .level_rd_addr    (fill_level_rd_addr),
       .ptr_rdata        (ptr_rdata),
@@ -737,31 +805,200 @@ module amp_match_core
   );
 
   // ---------------------------------------------------------------------------
+  // MATCH IDS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_id_q <= '0;
+    end else if (fill_match_take || uncross_match_take) begin
+      match_id_q <= match_id_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // UNCROSS
+  // ---------------------------------------------------------------------------
+  // MRT in an uncross is judged at the time of the last message event, since
+  // the stamp of an admin event moves with time events.
+  ts_t    message_ts_q;
+  best_t  uncross_best_bid_q;
+  best_t  uncross_best_ask_q;
+  logic   uncross_settled_q;
+  instr_t uncross_instrument;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      message_ts_q <= '0;
+    end else if (vev_valid && vev_ready && vev.ev.kind == EV_MESSAGE) begin
+      message_ts_q <= vev.ev.ts;
+    end
+  end
+
+  assign uncross_instrument = uncross_vev.instrument;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncross_settled_q <= 1'b0;
+    end else begin
+      uncross_settled_q <= !occ_pending[uncross_instrument] && !best_busy[uncross_instrument] &&
+                           !uncross_occ_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    uncross_best_bid_q <= best_bid[uncross_instrument];
+    uncross_best_ask_q <= best_ask[uncross_instrument];
+  end
+
+  amp_auction_uncross u_uncross (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (uncross_start),
+      .instrument       (uncross_instrument),
+      .cfg              (uncross_vev.cfg),
+      .ref_price        (uncross_vev.ref_price),
+      .seq              (uncross_vev.ev.seq),
+      .ts               (uncross_vev.ev.ts),
+      .mrt_ts           (message_ts_q),
+      .match_id         (match_id_q),
+      .match_take       (uncross_match_take),
+      .busy             (uncross_busy),
+      .done             (uncross_done),
+      .status           (uncross_status),
+      .ref_valid        (uncross_ref_valid),
+      .ref_price_out    (uncross_ref_price),
+      .best_bid         (uncross_best_bid_q),
+      .best_ask         (uncross_best_ask_q),
+      .book_settled     (uncross_settled_q),
+      .level_rd_en      (uncross_level_rd_en),
+      .level_rd_addr    (uncross_level_rd_addr),
+      .ptr_rdata        (ptr_rdata),
+      .agg_rdata        (agg_rdata),
+      .ptr_rd_occupied  (ptr_rd_occupied),
+      .level_wr_en      (uncross_level_wr_en),
+      .level_wr_addr    (uncross_level_wr_addr),
+      .ptr_wdata        (uncross_ptr_wdata),
+      .agg_wdata        (uncross_agg_wdata),
+      .search_valid     (uncross_search_valid),
+      .search_req       (uncross_search_req),
+      .search_resp_valid(search_resp_valid),
+      .search_resp      (search_resp),
+      .order_rd_en      (uncross_order_rd_en),
+      .order_rd_addr    (uncross_order_rd_addr),
+      .rec_rdata        (rec_rdata),
+      .qty_rdata        (qty_rdata),
+      .qty_wr_en        (uncross_qty_wr_en),
+      .qty_wr_addr      (uncross_qty_wr_addr),
+      .qty_wdata        (uncross_qty_wdata),
+      .lnext_rd_en      (uncross_lnext_rd_en),
+      .lnext_rd_addr    (uncross_lnext_rd_addr),
+      .lnext_rdata      (lnext_rdata),
+      .lnext_wr_en      (uncross_lnext_wr_en),
+      .lnext_wr_addr    (uncross_lnext_wr_addr),
+      .lnext_wdata      (uncross_lnext_wdata),
+      .lprev_wr_en      (uncross_lprev_wr_en),
+      .lprev_wr_addr    (uncross_lprev_wr_addr),
+      .lprev_wdata      (uncross_lprev_wdata),
+      .dir_req_valid    (uncross_dir_valid),
+      .dir_req          (uncross_dir_req),
+      .sess_push        (uncross_sess_push),
+      .sess_push_req    (uncross_sess_req),
+      .free_push        (uncross_free_push),
+      .free_push_handle (uncross_free_handle),
+      .occ_push         (uncross_occ_push),
+      .occ_push_req     (uncross_occ_req),
+      .out_room         (out_room),
+      .sess_room        (sess_room),
+      .free_room        (free_room),
+      .occ_room         (occ_room),
+      .item_valid       (uncross_item_valid),
+      .item             (uncross_item),
+      .count_fill       (uncross_count_fill),
+      .count_stp        (uncross_count_stp)
+  );
+
+  // The uncross busy flop selects between the two, so the request paths gain
+  // no compare.
+  always_comb begin
+    loop_dir_valid   = fill_dir_valid || uncross_dir_valid;
+    loop_dir_req     = uncross_busy ? uncross_dir_req : fill_dir_req;
+    loop_sess_push   = fill_sess_push || uncross_sess_push;
+    loop_sess_req    = uncross_busy ? uncross_sess_req : fill_sess_req;
+    loop_free_push   = fill_free_push || uncross_free_push;
+    loop_free_handle = uncross_busy ? uncross_free_handle : fill_free_handle;
+    loop_occ_push    = fill_occ_push || uncross_occ_push;
+    loop_occ_req     = uncross_busy ? uncross_occ_req : fill_occ_req;
+    loop_item_valid  = fill_item_valid || uncross_item_valid;
+    loop_item        = uncross_busy ? uncross_item : fill_item;
+  end
+
+  // ---------------------------------------------------------------------------
   // PORT SCHEDULE
   // ---------------------------------------------------------------------------
-  // The stages own fixed phases of every port and the fill loop uses the
-  // book only while the stages hold its crossing order, so requests never
-  // meet. The bound checker asserts it.
+  // The stages own fixed phases of every port. The fill loop uses the book
+  // only while the stages hold its crossing order, and the uncross only while
+  // they are empty, so requests never meet. The bound checker asserts it.
+  logic              loop_level_rd_en;
+  level_addr_t       loop_level_rd_addr;
+  logic              loop_level_wr_en;
+  level_addr_t       loop_level_wr_addr;
+  level_ptr_t        loop_ptr_wdata;
+  agg_qty_t          loop_agg_wdata;
+  logic              loop_search_valid;
+  level_search_req_t loop_search_req;
+  logic              loop_order_rd_en;
+  handle_t           loop_order_rd_addr;
+  logic              loop_qty_wr_en;
+  handle_t           loop_qty_wr_addr;
+  order_qty_t        loop_qty_wdata;
+  logic              loop_lnext_en;
+  handle_t           loop_lnext_addr;
+  logic              loop_lprev_wr_en;
+  handle_t           loop_lprev_wr_addr;
+  handle_ptr_t       loop_lprev_wdata;
+
   always_comb begin
-    dir_req_valid = lookup_dir_valid || update_dir_valid || fill_dir_valid;
-    dir_req = lookup_dir_valid ? lookup_dir_req : update_dir_valid ? update_dir_req : fill_dir_req;
+    loop_level_rd_en = fill_level_rd_en || uncross_level_rd_en;
+    loop_level_rd_addr = uncross_busy ? uncross_level_rd_addr : fill_level_rd_addr;
+    loop_level_wr_en = fill_level_wr_en || uncross_level_wr_en;
+    loop_level_wr_addr = uncross_busy ? uncross_level_wr_addr : fill_level_wr_addr;
+    loop_ptr_wdata = uncross_busy ? uncross_ptr_wdata : fill_ptr_wdata;
+    loop_agg_wdata = uncross_busy ? uncross_agg_wdata : fill_agg_wdata;
+    loop_search_valid = fill_search_valid || uncross_search_valid;
+    loop_search_req = uncross_busy ? uncross_search_req : fill_search_req;
+    loop_order_rd_en = fill_order_rd_en || uncross_order_rd_en;
+    loop_order_rd_addr = uncross_busy ? uncross_order_rd_addr : fill_order_rd_addr;
+    loop_qty_wr_en = fill_qty_wr_en || uncross_qty_wr_en;
+    loop_qty_wr_addr = uncross_busy ? uncross_qty_wr_addr : fill_qty_wr_addr;
+    loop_qty_wdata = uncross_busy ? uncross_qty_wdata : fill_qty_wdata;
+    loop_lnext_en = fill_lnext_rd_en || uncross_lnext_rd_en || uncross_lnext_wr_en;
+    loop_lnext_addr    = !uncross_busy ? fill_lnext_rd_addr
+                       : uncross_lnext_wr_en ? uncross_lnext_wr_addr : uncross_lnext_rd_addr;
+    loop_lprev_wr_en = fill_lprev_wr_en || uncross_lprev_wr_en;
+    loop_lprev_wr_addr = uncross_busy ? uncross_lprev_wr_addr : fill_lprev_wr_addr;
+    loop_lprev_wdata = uncross_busy ? uncross_lprev_wdata : fill_lprev_wdata;
+  end
+
+  always_comb begin
+    dir_req_valid = lookup_dir_valid || update_dir_valid || loop_dir_valid;
+    dir_req = lookup_dir_valid ? lookup_dir_req : update_dir_valid ? update_dir_req : loop_dir_req;
   end
 
   // ladder
   always_comb begin
-    ptr_en = lookup_level_rd_en || update_level_wr_en || fill_level_rd_en || fill_level_wr_en ||
+    ptr_en = lookup_level_rd_en || update_level_wr_en || loop_level_rd_en || loop_level_wr_en ||
              walk_level_rd_en;
-    ptr_we = update_level_wr_en || fill_level_wr_en;
+    ptr_we = update_level_wr_en || loop_level_wr_en;
     ptr_addr  = lookup_level_rd_en ? lookup_level_rd_addr
               : update_level_wr_en ? update_level_wr_addr
-              : fill_level_wr_en   ? fill_level_wr_addr
-              : walk_level_rd_en   ? walk_level_rd_addr : fill_level_rd_addr;
-    ptr_wdata = update_level_wr_en ? update_ptr_wdata : fill_ptr_wdata;
+              : loop_level_wr_en   ? loop_level_wr_addr
+              : walk_level_rd_en   ? walk_level_rd_addr : loop_level_rd_addr;
+    ptr_wdata = update_level_wr_en ? update_ptr_wdata : loop_ptr_wdata;
 
     agg_en = ptr_en;
     agg_we = ptr_we;
     agg_addr = ptr_addr;
-    agg_wdata = update_level_wr_en ? update_agg_wdata : fill_agg_wdata;
+    agg_wdata = update_level_wr_en ? update_agg_wdata : loop_agg_wdata;
 
     mrt_en = lookup_level_rd_en || update_level_wr_en;
     mrt_we = update_level_wr_en;
@@ -769,37 +1006,37 @@ module amp_match_core
     mrt_wdata = update_mrt_wdata;
   end
 
-  // the walker searches only while the fill loop is idle
-  assign search_valid = fill_search_valid || walk_search_valid;
-  assign search_req   = walk_search_valid ? walk_search_req : fill_search_req;
+  // the walker searches only while the fill loop and the uncross are idle
+  assign search_valid = loop_search_valid || walk_search_valid;
+  assign search_req   = walk_search_valid ? walk_search_req : loop_search_req;
 
   // order store
   always_comb begin
-    rec_en = lookup_order_rd_en || fill_order_rd_en || update_rec_wr_en;
+    rec_en = lookup_order_rd_en || loop_order_rd_en || update_rec_wr_en;
     rec_we = update_rec_wr_en;
     rec_addr  = lookup_order_rd_en ? lookup_order_rd_addr
-              : update_rec_wr_en   ? update_rec_wr_addr : fill_order_rd_addr;
+              : update_rec_wr_en   ? update_rec_wr_addr : loop_order_rd_addr;
     rec_wdata = update_rec_wdata;
 
-    qty_en = lookup_order_rd_en || fill_order_rd_en || update_qty_wr_en || fill_qty_wr_en;
-    qty_we = update_qty_wr_en || fill_qty_wr_en;
+    qty_en = lookup_order_rd_en || loop_order_rd_en || update_qty_wr_en || loop_qty_wr_en;
+    qty_we = update_qty_wr_en || loop_qty_wr_en;
     qty_addr  = lookup_order_rd_en ? lookup_order_rd_addr
               : update_qty_wr_en   ? update_qty_wr_addr
-              : fill_qty_wr_en     ? fill_qty_wr_addr : fill_order_rd_addr;
-    qty_wdata = update_qty_wr_en ? update_qty_wdata : fill_qty_wdata;
+              : loop_qty_wr_en     ? loop_qty_wr_addr : loop_order_rd_addr;
+    qty_wdata = update_qty_wr_en ? update_qty_wdata : loop_qty_wdata;
 
-    lnext_en = lookup_order_rd_en || fill_lnext_rd_en || update_lnext_wr_en || walk_lnext_rd_en;
-    lnext_we = update_lnext_wr_en;
+    lnext_en = lookup_order_rd_en || loop_lnext_en || update_lnext_wr_en || walk_lnext_rd_en;
+    lnext_we = update_lnext_wr_en || uncross_lnext_wr_en;
     lnext_addr  = lookup_order_rd_en ? lookup_order_rd_addr
                 : update_lnext_wr_en ? update_lnext_wr_addr
-                : walk_lnext_rd_en   ? walk_lnext_rd_addr : fill_lnext_rd_addr;
-    lnext_wdata = update_lnext_wdata;
+                : walk_lnext_rd_en   ? walk_lnext_rd_addr : loop_lnext_addr;
+    lnext_wdata = update_lnext_wr_en ? update_lnext_wdata : uncross_lnext_wdata;
 
-    lprev_en = lookup_order_rd_en || update_lprev_wr_en || fill_lprev_wr_en;
-    lprev_we = update_lprev_wr_en || fill_lprev_wr_en;
+    lprev_en = lookup_order_rd_en || update_lprev_wr_en || loop_lprev_wr_en;
+    lprev_we = update_lprev_wr_en || loop_lprev_wr_en;
     lprev_addr  = lookup_order_rd_en ? lookup_order_rd_addr
-                : update_lprev_wr_en ? update_lprev_wr_addr : fill_lprev_wr_addr;
-    lprev_wdata = update_lprev_wr_en ? update_lprev_wdata : fill_lprev_wdata;
+                : update_lprev_wr_en ? update_lprev_wr_addr : loop_lprev_wr_addr;
+    lprev_wdata = update_lprev_wr_en ? update_lprev_wdata : loop_lprev_wdata;
   end
 
   // ---------------------------------------------------------------------------
@@ -815,16 +1052,16 @@ module amp_match_core
       .rst_n           (rst_n),
       .update_sess_push(update_sess_push),
       .update_sess_req (update_sess_req),
-      .fill_sess_push  (fill_sess_push),
-      .fill_sess_req   (fill_sess_req),
+      .fill_sess_push  (loop_sess_push),
+      .fill_sess_req   (loop_sess_req),
       .update_free_push(update_free_push),
       .update_free     (update_free_handle),
-      .fill_free_push  (fill_free_push),
-      .fill_free       (fill_free_handle),
+      .fill_free_push  (loop_free_push),
+      .fill_free       (loop_free_handle),
       .update_occ_push (update_occ_push),
       .update_occ_req  (update_occ_req),
-      .fill_occ_push   (fill_occ_push),
-      .fill_occ_req    (fill_occ_req),
+      .fill_occ_push   (loop_occ_push),
+      .fill_occ_req    (loop_occ_req),
       .sess_valid      (sess_valid),
       .sess_ready      (sess_ready),
       .sess_req        (sess_req),
@@ -854,8 +1091,8 @@ module amp_match_core
       .rst_n           (rst_n),
       .stage_item_valid(update_item_valid),
       .stage_item      (update_item),
-      .fill_item_valid (fill_item_valid),
-      .fill_item       (fill_item),
+      .fill_item_valid (loop_item_valid),
+      .fill_item       (loop_item),
       .out_valid       (out_valid),
       .out_ready       (out_ready),
       .out             (out),
@@ -880,14 +1117,15 @@ module amp_match_core
       count <= '0;
     end else begin
       count.event_done  <= count_event_done;
-      count.fill        <= count_fill;
+      count.fill        <= count_fill || uncross_count_fill;
       count.reject      <= count_reject;
       count.reason      <= count_reject ? count_reason : RSN_NONE;
       count.mass_cancel <= count_mass_cancel;
       count.deferred    <= count_deferred;
       count.fired       <= count_fired;
       count.fire_late   <= count_fire_late;
-      count.stp_cancel  <= count_stp_cancel;
+      count.stp_cancel  <= count_stp_cancel || uncross_count_stp;
+      count.uncross     <= uncross_done;
     end
   end
 
@@ -906,14 +1144,14 @@ module amp_match_core
       side_push_q <= 1'b0;
     end else begin
       side_push_q <= (update_sess_push && update_sess_req.op inside {SESS_LINK, SESS_UNLINK}) ||
-                     fill_sess_push;
+                     loop_sess_push;
     end
   end
 
   always_ff @(posedge clk) begin
     side_add_q        <= update_sess_push && update_sess_req.op == SESS_LINK;
-    side_instrument_q <= update_sess_push ? update_sess_req.instrument : fill_sess_req.instrument;
-    side_q            <= update_sess_push ? update_sess_req.side : fill_sess_req.side;
+    side_instrument_q <= update_sess_push ? update_sess_req.instrument : loop_sess_req.instrument;
+    side_q            <= update_sess_push ? update_sess_req.side : loop_sess_req.side;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -934,6 +1172,8 @@ module amp_match_core
 
   logic unused_ok;
 
-  assign unused_ok = &{1'b0, out_empty, sess_in_ready, free_in_ready, occ_in_ready, walk_busy};
+  assign unused_ok = &{
+    1'b0, out_empty, sess_in_ready, free_in_ready, occ_in_ready, walk_busy, uncross_vev
+  };
 
 endmodule

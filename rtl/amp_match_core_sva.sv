@@ -48,6 +48,22 @@ module amp_match_core_sva
     input logic occ_in_ready,
     input logic report_in_ready,
 
+    // port requests of the uncross
+    input logic uncross_busy,
+    input logic stages_empty,
+    input logic uncross_dir_valid,
+    input logic uncross_level_rd_en,
+    input logic uncross_level_wr_en,
+    input logic uncross_order_rd_en,
+    input logic uncross_qty_wr_en,
+    input logic uncross_lnext_rd_en,
+    input logic uncross_lnext_wr_en,
+    input logic uncross_lprev_wr_en,
+    input logic uncross_item_valid,
+    input logic uncross_sess_push,
+    input logic uncross_free_push,
+    input logic uncross_occ_push,
+
     // order and level writes for the bitmap shadow
     input logic        rec_en,
     input logic        rec_we,
@@ -96,7 +112,7 @@ module amp_match_core_sva
   // ---------------------------------------------------------------------------
   a_directory_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lookup_dir_valid, update_dir_valid, fill_dir_valid}
+      {lookup_dir_valid, update_dir_valid, fill_dir_valid, uncross_dir_valid}
   ));
 
   a_directory_response :
@@ -105,31 +121,57 @@ module amp_match_core_sva
 
   a_level_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lookup_level_rd_en, update_level_wr_en, fill_level_rd_en, fill_level_wr_en}
+      {
+        lookup_level_rd_en,
+        update_level_wr_en,
+        fill_level_rd_en,
+        fill_level_wr_en,
+        uncross_level_rd_en,
+        uncross_level_wr_en
+      }
   ));
 
   a_record_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lookup_order_rd_en, fill_order_rd_en, update_rec_wr_en}
+      {lookup_order_rd_en, fill_order_rd_en, update_rec_wr_en, uncross_order_rd_en}
   ));
 
   a_quantity_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lookup_order_rd_en, fill_order_rd_en, update_qty_wr_en, fill_qty_wr_en}
+      {
+        lookup_order_rd_en,
+        fill_order_rd_en,
+        update_qty_wr_en,
+        fill_qty_wr_en,
+        uncross_order_rd_en,
+        uncross_qty_wr_en
+      }
   ));
 
   a_next_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lookup_order_rd_en, fill_lnext_rd_en, update_lnext_wr_en}
+      {
+        lookup_order_rd_en,
+        fill_lnext_rd_en,
+        update_lnext_wr_en,
+        uncross_lnext_rd_en,
+        uncross_lnext_wr_en
+      }
   ));
 
   a_prev_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lookup_order_rd_en, update_lprev_wr_en, fill_lprev_wr_en}
+      {lookup_order_rd_en, update_lprev_wr_en, fill_lprev_wr_en, uncross_lprev_wr_en}
   ));
 
   a_item_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(update_item_valid && fill_item_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {update_item_valid, fill_item_valid, uncross_item_valid}
+  ));
+
+  a_uncross_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncross_busy |-> stages_empty && !fill_active);
 
   a_freeze_only_in_fill :
   assert property (@(posedge clk) disable iff (!rst_n) !advance |-> fill_active);
@@ -140,19 +182,25 @@ module amp_match_core_sva
   // Issue reserves room for every event in flight, so no push ever waits.
   a_report_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (update_item_valid || fill_item_valid) |-> report_in_ready);
+    (update_item_valid || fill_item_valid || uncross_item_valid) |-> report_in_ready);
 
   a_session_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (update_sess_push || fill_sess_push) |-> sess_in_ready && !(update_sess_push && fill_sess_push));
+    (update_sess_push || fill_sess_push || uncross_sess_push) |-> sess_in_ready && $onehot(
+      {update_sess_push, fill_sess_push, uncross_sess_push}
+  ));
 
   a_free_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (update_free_push || fill_free_push) |-> free_in_ready && !(update_free_push && fill_free_push));
+    (update_free_push || fill_free_push || uncross_free_push) |-> free_in_ready && $onehot(
+      {update_free_push, fill_free_push, uncross_free_push}
+  ));
 
   a_occupancy_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (update_occ_push || fill_occ_push) |-> occ_in_ready && !(update_occ_push && fill_occ_push));
+    (update_occ_push || fill_occ_push || uncross_occ_push) |-> occ_in_ready && $onehot(
+      {update_occ_push, fill_occ_push, uncross_occ_push}
+  ));
 
   // ---------------------------------------------------------------------------
   // LEVEL BITMAP
@@ -287,66 +335,80 @@ module amp_match_core_sva
 endmodule
 
 bind amp_match_core amp_match_core_sva u_amp_match_core_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .vev_valid         (vev_valid),
-    .vev_ready         (vev_ready),
-    .vev               (vev),
-    .out_valid         (out_valid),
-    .out_ready         (out_ready),
-    .out               (out),
-    .advance           (advance),
-    .dir_hold          (dir_hold),
-    .fill_active       (fill_active),
-    .lookup_dir_valid  (lookup_dir_valid),
-    .update_dir_valid  (update_dir_valid),
-    .fill_dir_valid    (fill_dir_valid),
-    .dir_resp_valid    (dir_resp_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .vev_valid(vev_valid),
+    .vev_ready(vev_ready),
+    .vev(vev),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out(out),
+    .advance(advance),
+    .dir_hold(dir_hold),
+    .fill_active(fill_active),
+    .lookup_dir_valid(lookup_dir_valid),
+    .update_dir_valid(update_dir_valid),
+    .fill_dir_valid(fill_dir_valid),
+    .dir_resp_valid(dir_resp_valid),
     .lookup_level_rd_en(lookup_level_rd_en),
     .update_level_wr_en(update_level_wr_en),
-    .fill_level_rd_en  (fill_level_rd_en),
-    .fill_level_wr_en  (fill_level_wr_en),
+    .fill_level_rd_en(fill_level_rd_en),
+    .fill_level_wr_en(fill_level_wr_en),
     .lookup_order_rd_en(lookup_order_rd_en),
-    .fill_order_rd_en  (fill_order_rd_en),
-    .update_rec_wr_en  (update_rec_wr_en),
-    .update_qty_wr_en  (update_qty_wr_en),
-    .fill_qty_wr_en    (fill_qty_wr_en),
-    .fill_lnext_rd_en  (fill_lnext_rd_en),
+    .fill_order_rd_en(fill_order_rd_en),
+    .update_rec_wr_en(update_rec_wr_en),
+    .update_qty_wr_en(update_qty_wr_en),
+    .fill_qty_wr_en(fill_qty_wr_en),
+    .fill_lnext_rd_en(fill_lnext_rd_en),
     .update_lnext_wr_en(update_lnext_wr_en),
     .update_lprev_wr_en(update_lprev_wr_en),
-    .fill_lprev_wr_en  (fill_lprev_wr_en),
-    .update_item_valid (update_item_valid),
-    .fill_item_valid   (fill_item_valid),
-    .update_sess_push  (update_sess_push),
-    .fill_sess_push    (fill_sess_push),
-    .sess_in_ready     (sess_in_ready),
-    .update_free_push  (update_free_push),
-    .fill_free_push    (fill_free_push),
-    .free_in_ready     (free_in_ready),
-    .update_occ_push   (update_occ_push),
-    .fill_occ_push     (fill_occ_push),
-    .occ_in_ready      (occ_in_ready),
-    .report_in_ready   (report_in_ready),
-    .rec_en            (rec_en),
-    .rec_we            (rec_we),
-    .rec_addr          (rec_addr),
-    .rec_wdata         (rec_wdata),
-    .free_valid        (free_valid),
-    .free_ready        (free_ready),
-    .free_handle       (free_handle),
-    .mrt_en            (mrt_en),
-    .mrt_we            (mrt_we),
-    .mrt_addr          (mrt_addr),
-    .mrt_wdata         (mrt_wdata),
-    .level_wr_event    (update_level_wr_event),
-    .decided_valid     (decided_valid),
-    .decided_event     (decided_event),
-    .mrt_mass_clear    (mrt_mass_clear),
-    .prime_valid       (prime_valid),
-    .prime_event       (prime_event),
-    .fill_item         (fill_item),
-    .fill_free_handle  (fill_free_handle),
-    .fill_qty_wr_addr  (fill_qty_wr_addr),
-    .fill_qty_wdata    (fill_qty_wdata)
+    .fill_lprev_wr_en(fill_lprev_wr_en),
+    .update_item_valid(update_item_valid),
+    .fill_item_valid(fill_item_valid),
+    .update_sess_push(update_sess_push),
+    .fill_sess_push(fill_sess_push),
+    .sess_in_ready(sess_in_ready),
+    .update_free_push(update_free_push),
+    .fill_free_push(fill_free_push),
+    .free_in_ready(free_in_ready),
+    .update_occ_push(update_occ_push),
+    .fill_occ_push(fill_occ_push),
+    .occ_in_ready(occ_in_ready),
+    .report_in_ready(report_in_ready),
+    .uncross_busy(uncross_busy),
+    .stages_empty(stage_count == '0),
+    .uncross_dir_valid(uncross_dir_valid),
+    .uncross_level_rd_en(uncross_level_rd_en),
+    .uncross_level_wr_en(uncross_level_wr_en),
+    .uncross_order_rd_en(uncross_order_rd_en),
+    .uncross_qty_wr_en(uncross_qty_wr_en),
+    .uncross_lnext_rd_en(uncross_lnext_rd_en),
+    .uncross_lnext_wr_en(uncross_lnext_wr_en),
+    .uncross_lprev_wr_en(uncross_lprev_wr_en),
+    .uncross_item_valid(uncross_item_valid),
+    .uncross_sess_push(uncross_sess_push),
+    .uncross_free_push(uncross_free_push),
+    .uncross_occ_push(uncross_occ_push),
+    .rec_en(rec_en),
+    .rec_we(rec_we),
+    .rec_addr(rec_addr),
+    .rec_wdata(rec_wdata),
+    .free_valid(free_valid),
+    .free_ready(free_ready),
+    .free_handle(free_handle),
+    .mrt_en(mrt_en),
+    .mrt_we(mrt_we),
+    .mrt_addr(mrt_addr),
+    .mrt_wdata(mrt_wdata),
+    .level_wr_event(update_level_wr_event),
+    .prime_valid(prime_valid),
+    .prime_event(prime_event),
+    .fill_item(fill_item),
+    .fill_free_handle(fill_free_handle),
+    .fill_qty_wr_addr(fill_qty_wr_addr),
+    .fill_qty_wdata(fill_qty_wdata),
+    .decided_valid(decided_valid),
+    .decided_event(decided_event),
+    .mrt_mass_clear(mrt_mass_clear)
 );
 `endif

@@ -263,7 +263,8 @@ package amp_pkg;
     CMT_BAD_INSTRUMENT  = 8'd8,
     CMT_WHEEL_NOT_EMPTY = 8'd9,
     CMT_BAD_SHIFT       = 8'd10,
-    CMT_BAD_STATE       = 8'd11
+    CMT_BAD_STATE       = 8'd11,
+    CMT_BOOK_CROSSED    = 8'd12
   } commit_status_e;
 
   // settings that travel with an event through the book stages
@@ -329,6 +330,8 @@ package amp_pkg;
     dir_set_t       set0;
     dir_set_t       set1;
     commit_status_e admin_status;  // outcome of a state, commit or bucket-shift command
+    logic           uncross;       // state command into continuous, the uncross gives the status
+    price_t         ref_price;     // live reference price
   } vevent_t;
 
   // reject record of a lane checker or of the sequencer (late)
@@ -658,6 +661,7 @@ package amp_pkg;
     logic    fired;        // a deferred cancel took effect
     logic    fire_late;    // a deferred cancel found its order gone
     logic    stp_cancel;   // self-trade prevention cancelled an order
+    logic    uncross;      // a state command finished its uncross
   } book_count_t;
 
   typedef struct packed {

@@ -295,6 +295,7 @@ module amp_top
       .lane_timeout_pulse    (seq_csr_timeout_pulse),
       .lane_rejoin_pulse     (seq_csr_rejoin_pulse),
       .book_count            (engine_csr_count),
+      .dir_relocated         (engine_csr_dir_relocated),
       .wheel_status          (engine_csr_wheel_status),
       .last_commit_status    (engine_csr_commit_status),
       .last_commit_instrument(engine_csr_commit_instrument),
@@ -305,10 +306,5 @@ module amp_top
       .egress_report_level   (pub_csr_report_level),
       .egress_md_level       (pub_csr_md_level)
   );
-
-  // The relocation pulse has no counter register yet.
-  logic unused_ok;
-
-  assign unused_ok = &{1'b0, engine_csr_dir_relocated};
 
 endmodule

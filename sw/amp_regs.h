@@ -148,6 +148,10 @@
 #define AMP_REG_FIRE_LATE_COUNT_HIGH    0x053Cu
 #define AMP_REG_STP_CANCEL_COUNT_LOW    0x0540u
 #define AMP_REG_STP_CANCEL_COUNT_HIGH   0x0544u
+#define AMP_REG_UNCROSS_COUNT_LOW       0x0548u
+#define AMP_REG_UNCROSS_COUNT_HIGH      0x054Cu
+#define AMP_REG_RELOCATION_COUNT_LOW    0x0550u
+#define AMP_REG_RELOCATION_COUNT_HIGH   0x0554u
 #define AMP_REG_REJECT_COUNT(reason)    (0x0800u + 4u * (reason))
 #define AMP_REJECT_COUNTERS             64u
 
@@ -230,5 +234,6 @@
 #define AMP_CMT_WHEEL_NOT_EMPTY         9u
 #define AMP_CMT_BAD_SHIFT               10u
 #define AMP_CMT_BAD_STATE               11u
+#define AMP_CMT_BOOK_CROSSED            12u
 
 #endif /* AMP_REGS_H */

@@ -22,3 +22,4 @@ TESTS += core_wheel_full
 core_wheel_full_TOP  := amp_defer_tb
 core_wheel_full_F    := dv/core/defer_tb_proof.f
 core_wheel_full_ARGS := +seed=4 +test=full
+
