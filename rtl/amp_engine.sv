@@ -51,6 +51,7 @@ module amp_engine
   event_cfg_t                              ctrl_core_cfg_rd_data;
   logic                                    core_ctrl_cfg_rd_en;
   instr_t                                  core_ctrl_cfg_rd_instrument;
+  logic                                    ctrl_core_uncross_wait;
 
   logic                                    core_dir_req_valid;
   dir_req_t                                core_dir_req;
@@ -133,6 +134,8 @@ module amp_engine
   // ---------------------------------------------------------------------------
   // INSTRUMENT CONTROL
   // ---------------------------------------------------------------------------
+  // The match core has no uncross yet, so a state command into continuous
+  // finds its uncross done at once with status OK.
   amp_instrument_ctrl u_instrument_ctrl (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -162,7 +165,12 @@ module amp_engine
       .instr_state           (instr_state),
       .cfg_rd_en             (core_ctrl_cfg_rd_en),
       .cfg_rd_instrument     (core_ctrl_cfg_rd_instrument),
-      .cfg_rd_data           (ctrl_core_cfg_rd_data)
+      .cfg_rd_data           (ctrl_core_cfg_rd_data),
+      .uncross_wait          (ctrl_core_uncross_wait),
+      .uncross_done          (ctrl_core_uncross_wait),
+      .uncross_status        (CMT_OK),
+      .uncross_ref_valid     (1'b0),
+      .uncross_ref_price     ('0)
   );
 
   // ---------------------------------------------------------------------------
