@@ -477,6 +477,9 @@ package amp_ref_model_pkg;
     int next_handle;
     amp_deferral wheel[$];  // in deferral order
     longint unsigned engine_ts;  // time of the previous event
+    longint unsigned message_ts;  // time of the last message event, for MRT in an uncross
+    bit uncross_filled;
+    int uncross_price;  // of the last pass that filled
     bit loose_ts;  // the current event's time is only a lower bound
 
     // counters
@@ -536,6 +539,7 @@ package amp_ref_model_pkg;
       next_handle = 0;
       wheel.delete();
       engine_ts = 0;
+      message_ts = 0;
       loose_ts = 0;
       events_done = 0;
       time_events_done = 0;
@@ -834,6 +838,7 @@ package amp_ref_model_pkg;
       if ((ev.ts >> bucket_shift) > (engine_ts >> bucket_shift)) fire_due(ev.ts >> bucket_shift);
       engine_ts = ev.ts;
       loose_ts  = ts_loose;
+      if (ev.kind == EV_MESSAGE) message_ts = ev.ts;
       case (ev.kind)
         EV_MESSAGE: begin
           case (ev.msg.kind)
@@ -1113,7 +1118,9 @@ package amp_ref_model_pkg;
       int instrument = ev.msg.instrument;
       instr_entry_t entry = live[instrument];
       longint offset;
-      if (entry.state != TS_CONTINUOUS) return RSN_STATE;
+      if (entry.state == TS_HALTED) return RSN_STATE;
+      if (entry.state == TS_AUCTION && ev.msg.kind == MSG_NEW && ev.msg.order_type != ORD_LIMIT)
+        return RSN_STATE;
       if (ev.msg.qty == 0) return RSN_QTY_ZERO;
       if (ev.msg.qty > entry.cfg.max_qty) return RSN_QTY_MAX;
       if (!is_market) begin
@@ -1124,6 +1131,10 @@ package amp_ref_model_pkg;
       end
       if (ev.msg.qty % entry.cfg.lot != 0) return RSN_LOT;
       return RSN_NONE;
+    endfunction
+
+    function bit matching(int instrument);
+      return live[instrument].state == TS_CONTINUOUS;
     endfunction
 
     function int price_level(int instrument, int price);
@@ -1192,7 +1203,7 @@ package amp_ref_model_pkg;
         while (!stopped && aggressor.leaves() != 0 && entry.orders.size() != 0) begin
           amp_order resting = entry.orders[0];
           stp_action_e action = stp_action(ev, aggressor, resting);
-          if (action == STP_ACT_FILL) fill(ev, aggressor, resting);
+          if (action == STP_ACT_FILL) fill(ev, aggressor, resting, resting.price);
           else if (action != STP_ACT_AGGRESSOR) cancel_order(ev, resting, RSN_STP);
           touched = touched || action != STP_ACT_AGGRESSOR;
           stopped = action == STP_ACT_AGGRESSOR || action == STP_ACT_BOTH;
@@ -1202,10 +1213,11 @@ package amp_ref_model_pkg;
       end
     endfunction
 
-    function void fill(event_t ev, amp_order aggressor, amp_order resting);
+    // The aggressor reports first and gives the trade its side. In an uncross it is the
+    // later-entered order, which rests too.
+    function void fill(event_t ev, amp_order aggressor, amp_order resting, int price);
       int unsigned quantity = (aggressor.leaves() < resting.leaves()) ? aggressor.leaves() :
           resting.leaves();
-      int price = resting.price;
       rpt_rec_t rec;
       md_rec_t trade = '{default: 0};
       match_id++;
@@ -1234,6 +1246,7 @@ package amp_ref_model_pkg;
       push_md(trade);
 
       if (resting.leaves() == 0) remove_order(resting);
+      if (aggressor.resting && aggressor.leaves() == 0) remove_order(aggressor);
     endfunction
 
     // CANCELLED of an order's open quantity; a resting order also leaves the book
@@ -1293,7 +1306,7 @@ package amp_ref_model_pkg;
         return;
       end
 
-      stopped = fill_loop(ev, order, limit_level);
+      stopped = matching(instrument) ? fill_loop(ev, order, limit_level) : 0;
 
       if (order.leaves() == 0) return;
       if (stopped) cancel_order(ev, order, RSN_STP);
@@ -1312,9 +1325,14 @@ package amp_ref_model_pkg;
     // CANCEL, REPLACE AND THE TIMER WHEEL
     // -------------------------------------------------------------------------
     function bit mrt_blocks(event_t ev, amp_order order);
+      return young_at(order, ev.ts);
+    endfunction
+
+    function bit young_at(amp_order order, longint unsigned ts);
       instr_cfg_t cfg = live[order.instrument].cfg;
       if (cfg.mrt_mode == MRT_OFF) return 0;
-      return (ev.ts - order.entry_ts) < longint'(cfg.dwell);
+      if (ts < order.entry_ts) return 1;
+      return (ts - order.entry_ts) < longint'(cfg.dwell);
     endfunction
 
     // lookup steps shared by cancel and replace
@@ -1471,7 +1489,7 @@ package amp_ref_model_pkg;
       order.entry_ts = ev.ts;
       order.entry_seq = ev.seq;
       push_report(order_report(ev, order, RPT_ACK_REPLACE, 0));
-      stopped = fill_loop(ev, order, new_level);
+      stopped = matching(order.instrument) ? fill_loop(ev, order, new_level) : 0;
       rests   = order.leaves() != 0 && !stopped;
       if (stopped) cancel_order(ev, order, RSN_STP);
       if (rests) rest_order(order);
@@ -1595,6 +1613,166 @@ package amp_ref_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // CALL AUCTION UNCROSS
+    // -------------------------------------------------------------------------
+    function bit crossed(int instrument);
+      int bid = best_level(instrument, SIDE_BUY);
+      int ask = best_level(instrument, SIDE_SELL);
+      return bid >= 0 && ask >= 0 && bid >= ask;
+    endfunction
+
+    // open quantity of one side at and beyond a level: bids at it and above, asks at it and below
+    function longint unsigned side_volume(int instrument, int side, int level);
+      longint unsigned total = 0;
+      for (int l = 0; l < NumLevels; l++)
+      if ((side == SIDE_BUY) ? l >= level : l <= level)
+        if (occupied[2*instrument+side][l]) total += level_aggregate(instrument, side, l);
+      return total;
+    endfunction
+
+    function longint unsigned executable_volume(int instrument, int level);
+      longint unsigned bids = side_volume(instrument, SIDE_BUY, level);
+      longint unsigned asks = side_volume(instrument, SIDE_SELL, level);
+      return (bids < asks) ? bids : asks;
+    endfunction
+
+    // Level of the uncross price, from the best ask up to the best bid: the largest executable
+    // volume, then the smallest imbalance, the price nearest the reference, the lower price.
+    function int uncross_level(int instrument);
+      int best = -1;
+      longint unsigned best_volume;
+      longint unsigned best_imbalance;
+      longint unsigned best_distance;
+      longint reference = longint'(live[instrument].cfg.ref_price);
+      for (
+          int l = best_level(instrument, SIDE_SELL); l <= best_level(instrument, SIDE_BUY); l++
+      ) begin
+        longint unsigned bids = side_volume(instrument, SIDE_BUY, l);
+        longint unsigned asks = side_volume(instrument, SIDE_SELL, l);
+        longint unsigned volume = (bids < asks) ? bids : asks;
+        longint unsigned imbalance = (bids < asks) ? asks - bids : bids - asks;
+        longint offset = longint'(level_price(instrument, l)) - reference;
+        longint unsigned distance = (offset < 0) ? -offset : offset;
+        bit better = best < 0 || volume > best_volume;
+        if (!better && volume == best_volume) begin
+          better = imbalance < best_imbalance;
+          if (!better && imbalance == best_imbalance) better = distance < best_distance;
+        end
+        if (better) begin
+          best = l;
+          best_volume = volume;
+          best_imbalance = imbalance;
+          best_distance = distance;
+        end
+      end
+      return best;
+    endfunction
+
+    // Orders of one side in range of the uncross level, in price-time order.
+    function void uncross_side(int instrument, int side, int level, ref amp_order list[$]);
+      amp_order all[$];
+      side_walk(instrument, side, all);
+      foreach (all[i])
+      if ((side == SIDE_BUY) ? all[i].level >= level : all[i].level <= level)
+        list.push_back(all[i]);
+    endfunction
+
+    // Advance past the order in front once it is gone or passed over. A level where orders were
+    // filled or cancelled gives its message when the side moves off it.
+    function void uncross_advance(event_t ev, amp_order list[$], ref int index, ref bit touched,
+                                  input bit step);
+      int level = list[index].level;
+      if (step) index++;
+      if (touched && (index >= list.size() || list[index].level != level)) begin
+        level_md(ev, list[0].instrument, list[0].side, level);
+        touched = 0;
+      end
+    endfunction
+
+    // One pass at the chosen level. Returns 1 when it filled or cancelled an order.
+    function bit uncross_pass(event_t ev, int instrument, int level);
+      amp_order bids[$];
+      amp_order asks[$];
+      int price = level_price(instrument, level);
+      longint unsigned volume = executable_volume(instrument, level);
+      longint unsigned done = 0;
+      stp_mode_e mode = live[instrument].cfg.stp_mode;
+      int b = 0;
+      int a = 0;
+      bit bid_touched = 0;
+      bit ask_touched = 0;
+      bit changed = 0;
+
+      uncross_side(instrument, SIDE_BUY, level, bids);
+      uncross_side(instrument, SIDE_SELL, level, asks);
+      while (done < volume && b < bids.size() && a < asks.size()) begin
+        amp_order bid = bids[b];
+        amp_order ask = asks[a];
+        bit bid_later = bid.entry_seq > ask.entry_seq;
+        amp_order later = bid_later ? bid : ask;
+        amp_order earlier = bid_later ? ask : bid;
+        bit cancel_later = 0;
+        bit cancel_earlier = 0;
+        bit pass_over = 0;
+        int unsigned bid_filled = bid.filled;
+        int unsigned ask_filled = ask.filled;
+
+        if (mode == STP_OFF || bid.account != ask.account) begin
+          int unsigned quantity = (bid.leaves() < ask.leaves()) ? bid.leaves() : ask.leaves();
+          fill(ev, later, earlier, price);
+          done += quantity;
+        end else begin
+          bit later_free = !young_at(later, message_ts);
+          bit earlier_free = !young_at(earlier, message_ts);
+          case (mode)
+            STP_RESTING: begin
+              cancel_earlier = earlier_free;
+              cancel_later   = !earlier_free && later_free;
+            end
+            STP_AGGRESSOR: begin
+              cancel_later   = later_free;
+              cancel_earlier = !later_free && earlier_free;
+            end
+            default: begin
+              cancel_earlier = earlier_free;
+              cancel_later   = later_free;
+            end
+          endcase
+          pass_over = !cancel_earlier && !cancel_later;
+          if (cancel_earlier) cancel_order(ev, earlier, RSN_STP);
+          if (cancel_later) cancel_order(ev, later, RSN_STP);
+        end
+        changed = changed || !pass_over;
+        bid_touched = bid_touched || !bid.resting || bid.filled != bid_filled;
+        ask_touched = ask_touched || !ask.resting || ask.filled != ask_filled;
+        uncross_advance(ev, bids, b, bid_touched, !bid.resting || (pass_over && bid_later));
+        uncross_advance(ev, asks, a, ask_touched, !ask.resting || (pass_over && !bid_later));
+      end
+      if (bid_touched) level_md(ev, instrument, SIDE_BUY, bids[b].level);
+      if (ask_touched) level_md(ev, instrument, SIDE_SELL, asks[a].level);
+      if (done != 0) uncross_price = price;
+      uncross_filled = uncross_filled || done != 0;
+      return changed;
+    endfunction
+
+    // Passes while the book crosses and the last pass changed it. The reference price is
+    // written once at the end, so every pass of one uncross measures from the same one.
+    function int uncross(event_t ev, int instrument);
+      int status = CMT_OK;
+      uncross_filled = 0;
+      while (crossed(
+          instrument
+      )) begin
+        if (!uncross_pass(ev, instrument, uncross_level(instrument))) begin
+          status = CMT_BOOK_CROSSED;
+          break;
+        end
+      end
+      if (uncross_filled) live[instrument].cfg.ref_price = uncross_price;
+      return status;
+    endfunction
+
+    // -------------------------------------------------------------------------
     // ADMIN
     // -------------------------------------------------------------------------
     function int commit_status(int instrument);
@@ -1638,6 +1816,7 @@ package amp_ref_model_pkg;
           else if (cmd.state == trading_state_e'(3)) status = CMT_BAD_STATE;
           else if (cmd.state != TS_HALTED && live[cmd.instrument].cfg.tick == 0)
             status = CMT_BAD_TICK;
+          else if (cmd.state == TS_CONTINUOUS) status = uncross(ev, cmd.instrument);
           if (status == CMT_OK) begin
             live[cmd.instrument].state = cmd.state;
             state_md.mtype = MD_STATE;

@@ -1261,6 +1261,253 @@ module amp_model_selftest;
     instrument = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // CALL AUCTION
+  // ---------------------------------------------------------------------------
+  // The target instrument into call auction with fresh settings. Lane 0 session 1 and lane 1
+  // session 3 trade under account 11, lane 1 session 2 under 22 and lane 0 session 5 under 55.
+  function automatic void auction_setup(int target, instr_cfg_t cfg);
+    instrument = target;
+    model.write_shadow(target, cfg);
+    admin(ADM_STATE, target, TS_HALTED, 0, 0, 0);
+    admin(ADM_COMMIT, target, 0, 0, 0, 0);
+    admin(ADM_STATE, target, TS_AUCTION, 0, 0, 0);
+    skip_items();
+  endfunction
+
+  function automatic instr_cfg_t auction_config(int tick, int mrt_mode, stp_mode_e mode);
+    instr_cfg_t cfg = instrument_config(tick, 10, 100, 200, 1000, 3000, mrt_mode);
+    if (mrt_mode == MRT_OFF) cfg.dwell = 0;
+    cfg.stp_mode = mode;
+    return cfg;
+  endfunction
+
+  function automatic void expect_fill(int side, int lane, int session, longint unsigned coid,
+                                      int price, int qty, int leaves, int filled, int match_id,
+                                      string label);
+    expect_rpt(RPT_FILL, 0, side, 0, lane, session, coid, price, qty, leaves, filled, match_id,
+               label);
+  endfunction
+
+  function automatic void expect_uncross_end(int status, string label);
+    expect_admin(ADM_STATE, status, instrument, label);
+    if (status == CMT_OK) expect_md(MD_STATE, 0, TS_CONTINUOUS, 0, 0, 0, {label, ": state"});
+    expect_quiet(label);
+  endfunction
+
+  function automatic void expect_reference(int price, string label);
+    if (model.live[instrument].cfg.ref_price != price)
+      fail($sformatf(
+           "%s: reference price %0d, expected %0d",
+           label,
+           model.live[instrument].cfg.ref_price,
+           price
+           ));
+  endfunction
+
+  // DR-5: an ask of account 11 at 150, an ask of account 22 at 155, then a bid of account 11
+  // at 160
+  function automatic void dr5_orders(longint unsigned coid);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, coid, 150, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, coid + 1, 155, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, coid + 2, 160, 10);
+    skip_items();
+  endfunction
+
+  // Cancel resting takes the earlier ask, and a second pass at 155 fills the bid against the
+  // other account.
+  function automatic void expect_dr5_resting(longint unsigned coid, int match_id, string label);
+    expect_rpt(RPT_CANCELLED, RSN_STP, 1, 0, 0, 1, coid, 150, 10, 0, 0, 0, {label, ": earlier ask"
+               });
+    expect_fill(0, 1, 3, coid + 2, 155, 10, 0, 10, match_id, {label, ": bid in pass 2"});
+    expect_fill(1, 1, 2, coid + 1, 155, 10, 0, 10, match_id, {label, ": other account"});
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, {label, ": ask 150 left"});
+    expect_md(MD_TRADE, 0, 0, 155, 10, match_id, {label, ": trade"});
+    expect_md(MD_LEVEL, 0, 0, 160, 0, 0, {label, ": bid 160 left"});
+    expect_md(MD_LEVEL, 1, 0, 155, 0, 0, {label, ": ask 155 left"});
+    expect_uncross_end(CMT_OK, label);
+  endfunction
+
+  task automatic auction_cases();
+    feature_setup();
+    model.write_lane_session(1, 3, 1, 11);
+
+    // orders that could match are rejected, limit orders and replaces rest crossed
+    auction_setup(5, auction_config(5, MRT_OFF, STP_OFF));
+    order(0, MSG_NEW, ORD_IOC, 0, 1, 'hC1, 160, 10);
+    expect_rpt(RPT_REJECT, RSN_STATE, 0, 1, 0, 1, 'hC1, 160, 10, 0, 0, 0, "IOC in auction");
+    order(1, MSG_NEW, ORD_FOK, 1, 2, 'hC2, 150, 10);
+    expect_rpt(RPT_REJECT, RSN_STATE, 1, 2, 1, 2, 'hC2, 150, 10, 0, 0, 0, "FOK in auction");
+    order(0, MSG_NEW, ORD_MARKET, 0, 1, 'hC3, 0, 10);
+    expect_rpt(RPT_REJECT, RSN_STATE, 0, 3, 0, 1, 'hC3, 0, 10, 0, 0, 0, "market in auction");
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'hC4, 160, 30);
+    expect_rpt(RPT_ACK_NEW, 0, 0, 0, 0, 1, 'hC4, 160, 30, 30, 0, 0, "limit buy rests");
+    expect_md(MD_LEVEL, 0, 0, 160, 30, 1, "bid 160");
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'hC5, 150, 20);
+    expect_rpt(RPT_ACK_NEW, 0, 1, 0, 1, 2, 'hC5, 150, 20, 20, 0, 0, "crossing sell rests");
+    expect_md(MD_LEVEL, 1, 0, 150, 20, 1, "ask 150");
+    order(0, MSG_REPLACE, 0, 0, 1, 'hC4, 165, 30);
+    expect_rpt(RPT_ACK_REPLACE, 0, 0, 0, 0, 1, 'hC4, 165, 30, 30, 0, 0, "replace rests");
+    expect_md(MD_LEVEL, 0, 0, 160, 0, 0, "replace leaves 160");
+    expect_md(MD_LEVEL, 0, 0, 165, 30, 1, "replace rests at 165");
+    expect_quiet("auction orders");
+
+    // volume 20 and imbalance 10 at every level, so 150 is nearest the reference of 100; the
+    // replace entered last, so the bid reports first and gives the trade its side
+    admin(ADM_STATE, 5, TS_CONTINUOUS, 0, 0, 0);
+    expect_fill(0, 0, 1, 'hC4, 150, 20, 10, 20, 1, "uncross bid");
+    expect_fill(1, 1, 2, 'hC5, 150, 20, 0, 20, 1, "uncross ask");
+    expect_md(MD_TRADE, 0, 0, 150, 20, 1, "uncross trade");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "ask side runs out");
+    expect_md(MD_LEVEL, 0, 0, 165, 10, 1, "bid level at the end");
+    expect_uncross_end(CMT_OK, "first uncross");
+    expect_reference(150, "first uncross");
+
+    // rule 1 alone: volume 30 only at 160
+    auction_setup(6, auction_config(5, MRT_OFF, STP_OFF));
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hD1, 160, 30);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hD2, 150, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 5, 'hD3, 160, 20);
+    skip_items();
+    admin(ADM_STATE, 6, TS_CONTINUOUS, 0, 0, 0);
+    expect_fill(1, 0, 1, 'hD2, 160, 10, 0, 10, 2, "rule 1: D2");
+    expect_fill(0, 1, 2, 'hD1, 160, 10, 20, 10, 2, "rule 1: D1");
+    expect_fill(1, 0, 5, 'hD3, 160, 20, 0, 20, 3, "rule 1: D3");
+    expect_fill(0, 1, 2, 'hD1, 160, 20, 0, 30, 3, "rule 1: D1 again");
+    expect_md(MD_TRADE, 1, 0, 160, 10, 2, "rule 1: trade 2");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "rule 1: ask 150 left");
+    expect_md(MD_TRADE, 1, 0, 160, 20, 3, "rule 1: trade 3");
+    expect_md(MD_LEVEL, 0, 0, 160, 0, 0, "rule 1: bid 160 left");
+    expect_md(MD_LEVEL, 1, 0, 160, 0, 0, "rule 1: ask 160 left");
+    expect_uncross_end(CMT_OK, "rule 1");
+    expect_reference(160, "rule 1");
+
+    // rule 2 alone: volume 20 everywhere, imbalance 10, 0 and 10
+    admin(ADM_STATE, 6, TS_AUCTION, 0, 0, 0);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hE1, 160, 20);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hE2, 150, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hE3, 150, 20);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hE4, 160, 10);
+    skip_items();
+    admin(ADM_STATE, 6, TS_CONTINUOUS, 0, 0, 0);
+    expect_fill(1, 0, 1, 'hE3, 155, 20, 0, 20, 4, "rule 2: E3");
+    expect_fill(0, 1, 2, 'hE1, 155, 20, 0, 20, 4, "rule 2: E1");
+    expect_md(MD_TRADE, 1, 0, 155, 20, 4, "rule 2: trade");
+    expect_md(MD_LEVEL, 0, 0, 160, 0, 0, "rule 2: bid 160 left");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "rule 2: ask 150 left");
+    expect_uncross_end(CMT_OK, "rule 2");
+    expect_reference(155, "rule 2");
+
+    // rule 3 alone: volume 10 and imbalance 10 everywhere, 155 is the reference
+    admin(ADM_STATE, 6, TS_AUCTION, 0, 0, 0);
+    order(1, MSG_CANCEL, 0, 0, 2, 'hE2, 0, 0);
+    order(0, MSG_CANCEL, 0, 1, 1, 'hE4, 0, 0);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hF1, 160, 20);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'hF2, 150, 10);
+    skip_items();
+    admin(ADM_STATE, 6, TS_CONTINUOUS, 0, 0, 0);
+    expect_fill(1, 0, 1, 'hF2, 155, 10, 0, 10, 5, "rule 3: F2");
+    expect_fill(0, 1, 2, 'hF1, 155, 10, 10, 10, 5, "rule 3: F1");
+    expect_md(MD_TRADE, 1, 0, 155, 10, 5, "rule 3: trade");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "rule 3: ask 150 left");
+    expect_md(MD_LEVEL, 0, 0, 160, 10, 1, "rule 3: bid 160 at the end");
+    expect_uncross_end(CMT_OK, "rule 3");
+
+    // rule 4 alone: tick 2, 150 and 152 tie on the first three rules around a reference of 151
+    begin
+      instr_cfg_t cfg = auction_config(2, MRT_OFF, STP_OFF);
+      cfg.ref_price = 151;
+      auction_setup(7, cfg);
+    end
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'h91, 152, 20);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h92, 150, 20);
+    skip_items();
+    admin(ADM_STATE, 7, TS_CONTINUOUS, 0, 0, 0);
+    expect_fill(1, 0, 1, 'h92, 150, 20, 0, 20, 6, "rule 4: 92");
+    expect_fill(0, 1, 2, 'h91, 150, 20, 0, 20, 6, "rule 4: 91");
+    expect_md(MD_TRADE, 1, 0, 150, 20, 6, "rule 4: trade");
+    expect_md(MD_LEVEL, 0, 0, 152, 0, 0, "rule 4: bid 152 left");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "rule 4: ask 150 left");
+    expect_uncross_end(CMT_OK, "rule 4");
+    expect_reference(150, "rule 4");
+
+    // one side empty, then sides that do not cross: no fills and the reference stays
+    admin(ADM_STATE, 7, TS_AUCTION, 0, 0, 0);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'h93, 160, 20);
+    skip_items();
+    admin(ADM_STATE, 7, TS_CONTINUOUS, 0, 0, 0);
+    expect_uncross_end(CMT_OK, "one side empty");
+    admin(ADM_STATE, 7, TS_AUCTION, 0, 0, 0);
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h94, 162, 10);
+    skip_items();
+    admin(ADM_STATE, 7, TS_CONTINUOUS, 0, 0, 0);
+    expect_uncross_end(CMT_OK, "no cross");
+    expect_reference(150, "no fills");
+
+    // DR-5 under cancel resting, where one pass leaves the book crossed
+    auction_setup(8, auction_config(5, MRT_OFF, STP_RESTING));
+    dr5_orders('hA1);
+    admin(ADM_STATE, 8, TS_CONTINUOUS, 0, 0, 0);
+    expect_dr5_resting('hA1, 7, "DR-5");
+    expect_reference(155, "DR-5");
+
+    // the same book under cancel both
+    auction_setup(11, auction_config(5, MRT_OFF, STP_BOTH));
+    dr5_orders('hA4);
+    admin(ADM_STATE, 11, TS_CONTINUOUS, 0, 0, 0);
+    expect_rpt(RPT_CANCELLED, RSN_STP, 1, 0, 0, 1, 'hA4, 150, 10, 0, 0, 0, "both: earlier");
+    expect_rpt(RPT_CANCELLED, RSN_STP, 0, 0, 1, 3, 'hA6, 160, 10, 0, 0, 0, "both: later");
+    expect_md(MD_LEVEL, 0, 0, 160, 0, 0, "both: bid 160 left");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "both: ask 150 left");
+    expect_uncross_end(CMT_OK, "cancel both");
+    expect_reference(100, "cancel both");
+
+    // Every order young: neither can be cancelled, the bid is passed over and the pass
+    // changes nothing. Once a message event is past the dwell, DR-5 goes as above.
+    auction_setup(9, auction_config(5, MRT_REJECT, STP_RESTING));
+    dr5_orders('hB1);
+    admin(ADM_STATE, 9, TS_CONTINUOUS, 0, 0, 0);
+    expect_uncross_end(CMT_BOOK_CROSSED, "young DR-5");
+    if (model.live[9].state != TS_AUCTION) fail("BOOK_CROSSED changed the state");
+    now_ts += 3000;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'hB4, 100, 10);
+    skip_items();
+    admin(ADM_STATE, 9, TS_CONTINUOUS, 0, 0, 0);
+    expect_dr5_resting('hB1, 8, "aged DR-5");
+
+    // a passed-over bid keeps its place while the earlier ask fills young against the next bid
+    auction_setup(10, auction_config(5, MRT_REJECT, STP_RESTING));
+    order(1, MSG_NEW, ORD_LIMIT, 1, 3, 'h81, 150, 10);
+    order(0, MSG_NEW, ORD_LIMIT, 0, 1, 'h82, 160, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 0, 2, 'h83, 160, 10);
+    skip_items();
+    admin(ADM_STATE, 10, TS_CONTINUOUS, 0, 0, 0);
+    expect_fill(0, 1, 2, 'h83, 150, 10, 0, 10, 9, "passed over: next bid");
+    expect_fill(1, 1, 3, 'h81, 150, 10, 0, 10, 9, "passed over: ask");
+    expect_md(MD_TRADE, 0, 0, 150, 10, 9, "passed over: trade");
+    expect_md(MD_LEVEL, 0, 0, 160, 10, 1, "passed over: bid 160 keeps one");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "passed over: ask 150 left");
+    expect_uncross_end(CMT_OK, "passed over");
+
+    // cancel aggressor with a young later order cancels the eligible earlier one instead
+    auction_setup(12, auction_config(5, MRT_REJECT, STP_AGGRESSOR));
+    order(0, MSG_NEW, ORD_LIMIT, 1, 1, 'h71, 150, 10);
+    now_ts += 3000;
+    order(1, MSG_NEW, ORD_LIMIT, 0, 3, 'h72, 160, 10);
+    order(1, MSG_NEW, ORD_LIMIT, 1, 2, 'h73, 155, 10);
+    skip_items();
+    admin(ADM_STATE, 12, TS_CONTINUOUS, 0, 0, 0);
+    expect_rpt(RPT_CANCELLED, RSN_STP, 1, 0, 0, 1, 'h71, 150, 10, 0, 0, 0, "aggressor: earlier");
+    expect_fill(1, 1, 2, 'h73, 155, 10, 0, 10, 10, "aggressor: young ask fills");
+    expect_fill(0, 1, 3, 'h72, 155, 10, 0, 10, 10, "aggressor: young bid fills");
+    expect_md(MD_LEVEL, 1, 0, 150, 0, 0, "aggressor: ask 150");
+    expect_md(MD_TRADE, 1, 0, 155, 10, 10, "aggressor: trade");
+    expect_md(MD_LEVEL, 0, 0, 160, 0, 0, "aggressor: bid 160");
+    expect_md(MD_LEVEL, 1, 0, 155, 0, 0, "aggressor: ask 155");
+    expect_uncross_end(CMT_OK, "young aggressor");
+    instrument = 0;
+  endtask
+
   initial begin
     model = new();
     codec_cases();
@@ -1272,6 +1519,7 @@ module amp_model_selftest;
     wheel_full_cases();
     walk_cases();
     stp_cases();
+    auction_cases();
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d model self-test errors", errors);
