@@ -5,23 +5,23 @@ package amp_book_pkg;
 
   class amp_book_env;
     virtual amp_book_if vif;
-    amp_ref_model       model;
+    amp_ref_model model;
 
     // ---------------------------------------------------------------------------
     // SETTINGS
     // ---------------------------------------------------------------------------
-    string           test_name;
-    int unsigned     seed;
+    string test_name;
+    int unsigned seed;
     longint unsigned watchdog_cycles;  // cycles without a transfer while work is pending
     longint unsigned max_cycles;
-    int unsigned     ready_percent;
-    int unsigned     gap_percent;
-    bit              stall_bursts;
+    int unsigned ready_percent;
+    int unsigned gap_percent;
+    bit stall_bursts;
     longint unsigned ts_base;  // engine time and sequence number of the first event, given in hex
     longint unsigned seq_base;
-    int              random_events;
-    bit              keep_going;  // log mismatches and carry on instead of stopping
-    bit              verbose;
+    int random_events;
+    bit keep_going;  // log mismatches and carry on instead of stopping
+    bit verbose;
 
     // ---------------------------------------------------------------------------
     // BOOKKEEPING
@@ -34,24 +34,24 @@ package amp_book_pkg;
       int              md;
     } owed_t;
 
-    event_t          ev_queue[$];
-    owed_t           owed[$];
-    string           ev_text[longint unsigned];
+    event_t ev_queue[$];
+    owed_t owed[$];
+    string ev_text[longint unsigned];
     longint unsigned accept_cycle[longint unsigned];
     longint unsigned first_cycle[longint unsigned];
     longint unsigned done_cycle[longint unsigned];
 
     longint unsigned now_ts;
     longint unsigned ts_step;
-    bit              pinned;
+    bit pinned;
     longint unsigned pinned_ts;
     longint unsigned seq_next;
-    int unsigned     admin_tag;
-    int              last_reports;  // model reports of the event sent last
-    int              last_md;
+    int unsigned admin_tag;
+    int last_reports;  // model reports of the event sent last
+    int last_md;
     longint unsigned last_seq;
-    int              wheel_pending;  // deferred cancels the model has not fired yet
-    int              session_account[int];  // accounts shared between sessions, by lane * 1024 + session
+    int wheel_pending;  // deferred cancels the model has not fired yet
+    int session_account[int];  // accounts shared between sessions, by lane * 1024 + session
 
     longint unsigned cycle = 0;
     longint unsigned idle_cycles = 0;
@@ -61,9 +61,9 @@ package amp_book_pkg;
     longint unsigned count_fills = 0;
     longint unsigned count_rejects = 0;
     longint unsigned count_relocations = 0;
-    int unsigned     stall_left = 0;
-    int              errors = 0;
-    string           first_error;
+    int unsigned stall_left = 0;
+    int errors = 0;
+    string first_error;
 
     // one order as a test remembers it
     typedef struct {
@@ -81,7 +81,7 @@ package amp_book_pkg;
     function void show_history(longint unsigned seq);
       $display("events up to seq %0d:", seq);
       for (longint unsigned s = (seq > 12) ? seq - 11 : 1; s <= seq; s++)
-        if (ev_text.exists(s)) $display("  %s", ev_text[s]);
+      if (ev_text.exists(s)) $display("  %s", ev_text[s]);
     endfunction
 
     function void abort(string reason);
@@ -109,15 +109,35 @@ package amp_book_pkg;
     function string ev_string(event_t e);
       case (e.kind)
         EV_ADMIN:
-        return $sformatf("seq %0d ts %0d admin %s tag %0d instr %0d state %0d lane %0d session %0d shift %0d",
-                         e.seq, e.ts, e.admin.op.name(), e.admin.tag, e.admin.instrument,
-                         e.admin.state, e.admin.lane, e.admin.session, e.admin.shift);
+        return $sformatf(
+            "seq %0d ts %0d admin %s tag %0d instr %0d state %0d lane %0d session %0d shift %0d",
+            e.seq,
+            e.ts,
+            e.admin.op.name(),
+            e.admin.tag,
+            e.admin.instrument,
+            e.admin.state,
+            e.admin.lane,
+            e.admin.session,
+            e.admin.shift
+        );
         EV_TIME: return $sformatf("seq %0d ts %0d time", e.seq, e.ts);
         EV_LANE_DOWN: return $sformatf("seq %0d ts %0d lane down %0d", e.seq, e.ts, e.lane);
         default:
-        return $sformatf("seq %0d ts %0d %s lane %0d session %0d instr %0d side %0d %s coid %0h price %0d qty %0d",
-                         e.seq, e.ts, e.msg.kind.name(), e.lane, e.msg.session, e.msg.instrument,
-                         e.msg.side, e.msg.order_type.name(), e.msg.coid, e.msg.price, e.msg.qty);
+        return $sformatf(
+            "seq %0d ts %0d %s lane %0d session %0d instr %0d side %0d %s coid %0h price %0d qty %0d",
+            e.seq,
+            e.ts,
+            e.msg.kind.name(),
+            e.lane,
+            e.msg.session,
+            e.msg.instrument,
+            e.msg.side,
+            e.msg.order_type.name(),
+            e.msg.coid,
+            e.msg.price,
+            e.msg.qty
+        );
       endcase
     endfunction
 
@@ -142,7 +162,7 @@ package amp_book_pkg;
         MD_LEVEL: return "L";
         MD_TRADE: return "T";
         MD_STATE: return "S";
-        default: return "?";
+        default:  return "?";
       endcase
     endfunction
 
@@ -193,15 +213,29 @@ package amp_book_pkg;
       end
       seq = item.is_md ? longint'(item.md.event_seq) : longint'(item.report.event_seq);
       if (owed.size() == 0) begin
-        mismatch($sformatf("book item not expected: %s", item.is_md ? md_string(md_seen(item.md)) :
-                           rpt_string(rpt_seen(item.report))), seq);
+        mismatch($sformatf(
+                 "book item not expected: %s",
+                 item.is_md ? md_string(
+                     md_seen(item.md)
+                 ) : rpt_string(
+                     rpt_seen(item.report)
+                 )
+                 ), seq);
         return;
       end
       if (seq != owed[0].seq) begin
-        mismatch($sformatf("book item of event seq %0d while seq %0d owes %0d reports and %0d md: %s",
-                           seq, owed[0].seq, owed[0].reports, owed[0].md,
-                           item.is_md ? md_string(md_seen(item.md)) : rpt_string(rpt_seen(item.report))),
-                 owed[0].seq);
+        mismatch($sformatf(
+                 "book item of event seq %0d while seq %0d owes %0d reports and %0d md: %s",
+                 seq,
+                 owed[0].seq,
+                 owed[0].reports,
+                 owed[0].md,
+                 item.is_md ? md_string(
+                     md_seen(item.md)
+                 ) : rpt_string(
+                     rpt_seen(item.report)
+                 )
+                 ), owed[0].seq);
         return;
       end
       if (!first_cycle.exists(seq)) first_cycle[seq] = cycle;
@@ -217,8 +251,17 @@ package amp_book_pkg;
         seen.stream_seq = expected.stream_seq;
         diff = md_diff(expected, seen);
         if (diff != "")
-          mismatch($sformatf("market data for %s differs in%s\n  expected %s\n  seen     %s",
-                             ev_text[seq], diff, md_string(expected), md_string(seen)), seq);
+          mismatch($sformatf(
+                   "market data for %s differs in%s\n  expected %s\n  seen     %s",
+                   ev_text[seq],
+                   diff,
+                   md_string(
+                       expected
+                   ),
+                   md_string(
+                       seen
+                   )
+                   ), seq);
         owed[0].md--;
         if (verbose) $display("%0d: md %s", cycle, md_string(seen));
       end else begin
@@ -232,15 +275,28 @@ package amp_book_pkg;
         seen.stream_seq = expected.stream_seq;
         diff = rpt_diff(expected, seen, 1'b0, 0);
         if (diff != "")
-          mismatch($sformatf("report for %s differs in%s\n  expected %s\n  seen     %s",
-                             ev_text[seq], diff, rpt_string(expected), rpt_string(seen)), seq);
+          mismatch($sformatf(
+                   "report for %s differs in%s\n  expected %s\n  seen     %s",
+                   ev_text[seq],
+                   diff,
+                   rpt_string(
+                       expected
+                   ),
+                   rpt_string(
+                       seen
+                   )
+                   ), seq);
         owed[0].reports--;
         if (verbose) $display("%0d: report %s", cycle, rpt_string(seen));
       end
 
       if (item.last != (owed[0].reports + owed[0].md == 0))
-        mismatch($sformatf("last is %0d on an item of %s with %0d items still owed", item.last,
-                           ev_text[seq], owed[0].reports + owed[0].md), seq);
+        mismatch($sformatf(
+                 "last is %0d on an item of %s with %0d items still owed",
+                 item.last,
+                 ev_text[seq],
+                 owed[0].reports + owed[0].md
+                 ), seq);
       if (owed[0].reports + owed[0].md == 0) begin
         done_cycle[seq] = cycle;
         void'(owed.pop_front());
@@ -267,7 +323,8 @@ package amp_book_pkg;
     function longint unsigned message_ts();
       if (pinned) begin
         pinned = 1'b0;
-        if (pinned_ts < now_ts) abort($sformatf("test error: time %0d is before %0d", pinned_ts, now_ts));
+        if (pinned_ts < now_ts)
+          abort($sformatf("test error: time %0d is before %0d", pinned_ts, now_ts));
         now_ts = pinned_ts;
       end else begin
         now_ts += ts_step;
@@ -306,13 +363,15 @@ package amp_book_pkg;
         end
       end
       if (last_reports + last_md != fire_reports + fire_md)
-        owed.push_back('{seq: e.seq, reports: last_reports - fire_reports, md: last_md - fire_md});
+        owed.push_back('{seq: e.seq, reports: last_reports - fire_reports, md: last_md - fire_md
+                       });
       ev_queue.push_back(e);
       if (verbose) $display("send %s", ev_text[e.seq]);
     endfunction
 
     function account_t account_of(int lane, int session);
-      if (session_account.exists(lane * 1024 + session)) return account_t'(session_account[lane*1024+session]);
+      if (session_account.exists(lane * 1024 + session))
+        return account_t'(session_account[lane*1024+session]);
       return account_t'(lane * 1024 + session + 1);
     endfunction
 
@@ -322,8 +381,8 @@ package amp_book_pkg;
     endfunction
 
     function event_t message(msg_type_e kind, int lane, int session, int instrument, int side,
-                                       order_type_e order_type, longint unsigned coid, int price,
-                                       int unsigned qty);
+                             order_type_e order_type, longint unsigned coid, int price,
+                             int unsigned qty);
       event_t e = '0;
       e.kind = EV_MESSAGE;
       e.lane = lane_t'(lane);
@@ -342,7 +401,7 @@ package amp_book_pkg;
     endfunction
 
     function void add(int lane, int session, int instrument, int side, order_type_e order_type,
-                                longint unsigned coid, int price, int unsigned qty);
+                      longint unsigned coid, int price, int unsigned qty);
       send(message(MSG_NEW, lane, session, instrument, side, order_type, coid, price, qty));
     endfunction
 
@@ -351,7 +410,7 @@ package amp_book_pkg;
     endfunction
 
     function void replace(int lane, int session, int instrument, int side, longint unsigned coid,
-                                    int price, int unsigned qty);
+                          int price, int unsigned qty);
       send(message(MSG_REPLACE, lane, session, instrument, side, ORD_LIMIT, coid, price, qty));
     endfunction
 
@@ -365,8 +424,8 @@ package amp_book_pkg;
       void'(message_ts());
     endfunction
 
-    function void admin(admin_op_e op, int instrument, trading_state_e state, int lane, int session, int shift,
-                        bit purge = 1'b0, bit cancel = 1'b0);
+    function void admin(admin_op_e op, int instrument, trading_state_e state, int lane, int session,
+                        int shift, bit purge = 1'b0, bit cancel = 1'b0);
       event_t e = '0;
       e.kind = EV_ADMIN;
       e.ts = now_ts;
@@ -440,35 +499,54 @@ package amp_book_pkg;
     endfunction
 
     function void expect_kinds(string label, string kinds);
-      expect_true(last_kinds() == kinds, $sformatf("%s: model gives %s, expected %s", label, last_kinds(), kinds));
+      expect_true(last_kinds() == kinds, $sformatf(
+                  "%s: model gives %s, expected %s", label, last_kinds(), kinds));
     endfunction
 
     function void expect_reject(string label, reason_e reason);
       expect_kinds(label, "J/");
-      expect_true(last_rpt(0).reason == reason, $sformatf("%s: model rejects with %0d, expected %s", label,
-                                                          last_rpt(0).reason, reason.name()));
+      expect_true(
+          last_rpt(0).reason == reason, $sformatf(
+          "%s: model rejects with %0d, expected %s", label, last_rpt(0).reason, reason.name()));
     endfunction
 
     function void expect_status(string label, commit_status_e status);
       rpt_rec_t rec = last_rpt(0);
       expect_true(last_reports == 1 && rec.rtype == RPT_ADMIN && rec.aux[31:24] == status,
-                  $sformatf("%s: model admin status %0d, expected %s", label, rec.aux[31:24], status.name()));
+                  $sformatf(
+                  "%s: model admin status %0d, expected %s", label, rec.aux[31:24], status.name()));
     endfunction
 
     // report index: quantity, leaves and filled
     function void expect_qty(string label, int index, int unsigned qty, int unsigned leaves,
-                                       int unsigned filled);
+                             int unsigned filled);
       rpt_rec_t rec = last_rpt(index);
-      expect_true(rec.qty == qty && rec.leaves == leaves && rec.filled == filled,
-                  $sformatf("%s: model report %0d has qty %0d leaves %0d filled %0d, expected %0d %0d %0d",
-                            label, index, rec.qty, rec.leaves, rec.filled, qty, leaves, filled));
+      expect_true(rec.qty == qty && rec.leaves == leaves && rec.filled == filled, $sformatf(
+                  "%s: model report %0d has qty %0d leaves %0d filled %0d, expected %0d %0d %0d",
+                  label,
+                  index,
+                  rec.qty,
+                  rec.leaves,
+                  rec.filled,
+                  qty,
+                  leaves,
+                  filled
+                  ));
     endfunction
 
     function void expect_cancelled(string label, reason_e reason, int unsigned qty);
       rpt_rec_t rec = last_rpt(last_reports - 1);
-      expect_true(rec.rtype == RPT_CANCELLED && rec.reason == reason && rec.qty == qty && rec.leaves == 0,
-                  $sformatf("%s: model ends with %s, expected CANCELLED %s qty %0d", label,
-                            rpt_string(rec), reason.name(), qty));
+      expect_true(
+          rec.rtype == RPT_CANCELLED && rec.reason == reason && rec.qty == qty && rec.leaves == 0,
+          $sformatf(
+          "%s: model ends with %s, expected CANCELLED %s qty %0d",
+          label,
+          rpt_string(
+              rec
+          ),
+          reason.name(),
+          qty
+          ));
     endfunction
 
     function longint unsigned bucket_of(longint unsigned ts);
@@ -481,17 +559,21 @@ package amp_book_pkg;
 
     // start of the bucket in which a cancel deferred on an order of that entry time takes effect
     function longint unsigned due_ts(longint unsigned entry_ts, int unsigned dwell);
-      return bucket_ts((entry_ts + dwell + (longint'(1) << model.bucket_shift) - 1) >> model.bucket_shift);
+      return bucket_ts((entry_ts + dwell + (longint'(1) << model.bucket_shift) - 1) >>
+                       model.bucket_shift);
     endfunction
 
     // report index: a deferred cancel that took effect, or that found its order gone
-    function void expect_fire(string label, int index, longint unsigned coid, bit late, longint unsigned due,
-                              longint unsigned cancel_seq);
+    function void expect_fire(string label, int index, longint unsigned coid, bit late,
+                              longint unsigned due, longint unsigned cancel_seq);
       rpt_rec_t rec = last_rpt(index);
       bit kind_ok = late ? rec.rtype == RPT_DEFER_LATE : rec.rtype == RPT_CANCELLED && rec.reason == RSN_DEFERRED;
       string text = $sformatf("%s: model report %0d is %s", label, index, rpt_string(rec));
-      text = {text, $sformatf(", expected the cancel of %0h from seq %0d at %0d", coid, cancel_seq, due)};
-      expect_true(kind_ok && rec.coid == coid && rec.ts == due && rec.event_seq == cancel_seq, text);
+      text = {
+        text, $sformatf(", expected the cancel of %0h from seq %0d at %0d", coid, cancel_seq, due)
+      };
+      expect_true(kind_ok && rec.coid == coid && rec.ts == due && rec.event_seq == cancel_seq,
+                  text);
     endfunction
 
     function void expect_stp(string label, int index, longint unsigned coid);
@@ -501,11 +583,17 @@ package amp_book_pkg;
       expect_true(rec.rtype == RPT_CANCELLED && rec.reason == RSN_STP && rec.coid == coid, text);
     endfunction
 
-    function void expect_summary(string label, reason_e reason, int cancelled, int deferred, int kept, int skipped);
+    function void expect_summary(string label, reason_e reason, int cancelled, int deferred,
+                                 int kept, int skipped);
       rpt_rec_t rec = last_rpt(last_reports - 1);
       bit counts_ok = rec.aux == cancelled && rec.qty == deferred && rec.leaves == kept && rec.filled == skipped;
       string text = $sformatf("%s: model ends with %s", label, rpt_string(rec));
-      text = {text, $sformatf(", expected %s %0d %0d %0d %0d", reason.name(), cancelled, deferred, kept, skipped)};
+      text = {
+        text,
+        $sformatf(
+            ", expected %s %0d %0d %0d %0d", reason.name(), cancelled, deferred, kept, skipped
+        )
+      };
       expect_true(rec.rtype == RPT_MASS_SUMMARY && rec.reason == reason && counts_ok, text);
     endfunction
 
@@ -539,20 +627,35 @@ package amp_book_pkg;
     task check_state(string label);
       drain();
       if (vif.live_orders !== count_t'(model.orders.num()))
-        mismatch($sformatf("%s: vif.live_orders %0d, model %0d", label, vif.live_orders, model.orders.num()), last_seq);
+        mismatch($sformatf(
+                 "%s: vif.live_orders %0d, model %0d", label, vif.live_orders, model.orders.num()),
+                 last_seq);
       for (int l = 0; l < NumLanes; l++)
         if (vif.cam_used[l] !== model.cam_used[l])
-          mismatch($sformatf("%s: vif.cam_used[%0d] is %b, model %b", label, l, vif.cam_used[l], model.cam_used[l]),
-                   last_seq);
+          mismatch(
+              $sformatf(
+              "%s: vif.cam_used[%0d] is %b, model %b", label, l, vif.cam_used[l], model.cam_used[l]
+              ), last_seq);
       for (int i = 0; i < NumInstruments; i++)
         if (vif.instr_state[i] !== model.live[i].state)
-          mismatch($sformatf("%s: instrument %0d state %0d, model %0d", label, i, vif.instr_state[i],
-                             model.live[i].state), last_seq);
+          mismatch($sformatf(
+                   "%s: instrument %0d state %0d, model %0d",
+                   label,
+                   i,
+                   vif.instr_state[i],
+                   model.live[i].state
+                   ), last_seq);
       if (vif.bucket_shift !== bucket_shift_t'(model.bucket_shift))
-        mismatch($sformatf("%s: bucket shift %0d, model %0d", label, vif.bucket_shift, model.bucket_shift), last_seq);
+        mismatch($sformatf(
+                 "%s: bucket shift %0d, model %0d", label, vif.bucket_shift, model.bucket_shift),
+                 last_seq);
       if (model.exp_rpt.size() != 0 || model.exp_md.size() != 0)
-        mismatch($sformatf("%s: %0d reports and %0d md expected but never seen", label, model.exp_rpt.size(),
-                           model.exp_md.size()), last_seq);
+        mismatch($sformatf(
+                 "%s: %0d reports and %0d md expected but never seen",
+                 label,
+                 model.exp_rpt.size(),
+                 model.exp_md.size()
+                 ), last_seq);
     endtask
 
     // shadow words in register order: tick, lot, band low, band high, maximum quantity, reference price,
@@ -591,13 +694,20 @@ package amp_book_pkg;
         vif.shadow_rd_en <= 1'b0;
         @(posedge vif.clk);
         if (vif.shadow_rd_data !== shadow_word(cfg, f))
-          mismatch($sformatf("shadow read of instrument %0d field %0d gives %08h, written %08h", instrument,
-                             f, vif.shadow_rd_data, shadow_word(cfg, f)), last_seq);
+          mismatch($sformatf(
+                   "shadow read of instrument %0d field %0d gives %08h, written %08h",
+                   instrument,
+                   f,
+                   vif.shadow_rd_data,
+                   shadow_word(
+                       cfg, f
+                   )
+                   ), last_seq);
       end
     endtask
 
     function instr_cfg_t make_cfg(int tick, int lot, int band_low, int levels, int unsigned max_qty,
-                                            int unsigned dwell, mrt_mode_e mrt_mode);
+                                  int unsigned dwell, mrt_mode_e mrt_mode);
       instr_cfg_t cfg = '0;
       cfg.tick = tick;
       cfg.lot = lot;
@@ -628,8 +738,13 @@ package amp_book_pkg;
       drain();
       if (vif.last_commit_status !== status ||
           (instrument < NumInstruments && vif.last_commit_instrument !== instr_t'(instrument)))
-        mismatch($sformatf("commit of instrument %0d: last commit status %0d of instrument %0d, expected %s",
-                           instrument, vif.last_commit_status, vif.last_commit_instrument, status.name()), last_seq);
+        mismatch($sformatf(
+                 "commit of instrument %0d: last commit status %0d of instrument %0d, expected %s",
+                 instrument,
+                 vif.last_commit_status,
+                 vif.last_commit_instrument,
+                 status.name()
+                 ), last_seq);
     endtask
 
     task start_instrument(int instrument, instr_cfg_t cfg);
@@ -652,14 +767,17 @@ package amp_book_pkg;
       session_account.delete();
       wheel_pending = 0;
       model.reset();
-      now_ts = ts_base;
+      now_ts   = ts_base;
       seq_next = seq_base;
-      pinned = 1'b0;
+      pinned   = 1'b0;
       repeat (5) @(posedge vif.clk);
       vif.rst_n <= 1'b1;
       do @(posedge vif.clk); while (vif.sweep_done !== 1'b1);
       if (vif.ev_ready === 1'bx || vif.out_valid !== 1'b0)
-        mismatch($sformatf("after the sweep vif.ev_ready is %b and vif.out_valid %b", vif.ev_ready, vif.out_valid), 0);
+        mismatch(
+            $sformatf(
+            "after the sweep vif.ev_ready is %b and vif.out_valid %b", vif.ev_ready, vif.out_valid),
+            0);
     endtask
 
     // ===========================================================================
@@ -687,11 +805,13 @@ package amp_book_pkg;
       add(1, 2, 0, Buy, ORD_LIMIT, 'h21, price_of(0, 300), 60);
       expect_kinds("limit partly filling the ask", "AFF/TL");
       expect_qty("aggressor fill", 1, 60, 0, 60);
-      expect_true(last_rpt(1).match_id == 1 && last_rpt(2).match_id == 1 && last_rpt(1).price == price_of(0, 300) &&
-                  last_md_item(0).count == 1 && last_md_item(0).side == Buy && last_md_item(0).qty == 60,
+      expect_true(last_rpt(1).match_id == 1 && last_rpt(2).match_id == 1 && last_rpt(1
+                  ).price == price_of(0, 300) && last_md_item(0).count == 1 && last_md_item(0
+                  ).side == Buy && last_md_item(0).qty == 60,
                   "first fill has match ID 1 in both reports and the trade");
-      expect_true(last_md_item(1).mtype == MD_LEVEL && last_md_item(1).side == Sell && last_md_item(1).qty == 40 &&
-                  last_md_item(1).count == 1 && last_md_item(1).price == price_of(0, 300), "level after the fill");
+      expect_true(last_md_item(1).mtype == MD_LEVEL && last_md_item(1).side == Sell && last_md_item(
+                  1).qty == 40 && last_md_item(1).count == 1 && last_md_item(1).price == price_of(
+                  0, 300), "level after the fill");
       expect_qty("resting fill", 2, 60, 40, 60);
       add(1, 2, 0, Buy, ORD_LIMIT, 'h22, price_of(0, 300), 100);
       expect_kinds("limit filling and resting", "AFF/TLL");
@@ -827,9 +947,10 @@ package amp_book_pkg;
       // quantity, band, tick, lot
       add(2, 5, 0, Buy, ORD_LIMIT, 'h3, 900, 0);
       expect_reject("zero quantity before the band", RSN_QTY_ZERO);
-      expect_true(last_rpt(0).price == 900 && last_rpt(0).qty == 0 && last_rpt(0).leaves == 0 &&
-                  last_rpt(0).coid == 'h3 && last_rpt(0).lane == 2 && last_rpt(0).session == 5 &&
-                  last_rpt(0).ts == now_ts && last_rpt(0).event_seq == last_seq, "reject echoes the message");
+      expect_true(last_rpt(0).price == 900 && last_rpt(0).qty == 0 && last_rpt(0
+                  ).leaves == 0 && last_rpt(0).coid == 'h3 && last_rpt(0).lane == 2 && last_rpt(0
+                  ).session == 5 && last_rpt(0).ts == now_ts && last_rpt(0).event_seq == last_seq,
+                  "reject echoes the message");
       add(2, 5, 0, Buy, ORD_LIMIT, 'h3, 900, 5010);
       expect_reject("quantity over the maximum before the band", RSN_QTY_MAX);
       add(2, 5, 0, Buy, ORD_MARKET, 'h3, 0, 5010);
@@ -1127,8 +1248,8 @@ package amp_book_pkg;
       add(0, 2, 0, Sell, ORD_LIMIT, 'hE5, price_of(0, 306), 50);
       replace(0, 1, 0, Sell, 'hC6, price_of(0, 306), 45);
       expect_kinds("replace to another price", "R/LL");
-      expect_true(last_md_item(0).price == price_of(0, 304) && last_md_item(1).price == price_of(0, 306),
-                  "old level then new level");
+      expect_true(last_md_item(0).price == price_of(0, 304) && last_md_item(1).price == price_of(
+                  0, 306), "old level then new level");
       add(1, 1, 0, Buy, ORD_LIMIT, 'hD8, price_of(0, 306), 60);
       expect_true(last_rpt(2).coid == 'hE4, "level 304 first");
 
@@ -1376,7 +1497,7 @@ package amp_book_pkg;
       set_state(0, TS_HALTED);
       set_state(1, TS_HALTED);
       cfg_short.dwell = 900;
-      cfg_long.dwell = 15 << 6;
+      cfg_long.dwell  = 15 << 6;
       commit(0, cfg_short, CMT_OK);
       commit(1, cfg_long, CMT_OK);
       admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, 6);
@@ -1392,7 +1513,7 @@ package amp_book_pkg;
       set_state(0, TS_HALTED);
       set_state(1, TS_HALTED);
       cfg_short.dwell = 3 << 20;
-      cfg_long.dwell = 15 << 20;
+      cfg_long.dwell  = 15 << 20;
       commit(0, cfg_short, CMT_OK);
       commit(1, cfg_long, CMT_OK);
       set_state(0, TS_CONTINUOUS);
@@ -1417,8 +1538,8 @@ package amp_book_pkg;
       foreach (key_b[k]) key_b[k] = coid_for_sets(5, 1, set0, set1, k + 1);
       foreach (key_a[k]) begin
         dir_key_t key = dir_key(3'd2, session_t'(3), key_a[k]);
-        expect_true(dir_hash(key, DirHashPoly0) == dir_set_t'(set0) && dir_hash(key, DirHashPoly1) == dir_set_t'(set1),
-                    "built key lands in the chosen sets");
+        expect_true(dir_hash(key, DirHashPoly0) == dir_set_t'(set0) && dir_hash(key, DirHashPoly1
+                    ) == dir_set_t'(set1), "built key lands in the chosen sets");
       end
 
       // both sets, then the lane's overflow entry, then full
@@ -1495,7 +1616,8 @@ package amp_book_pkg;
       order_ref_t orders[$];
       int cam_peak = 0;
 
-      for (int i = 0; i < NumInstruments; i++) start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
+      for (int i = 0; i < NumInstruments; i++)
+        start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
       for (int l = 0; l < NumLanes; l++) for (int s = 0; s < 4; s++) open_session(l, s * 300 + l);
       drain();
 
@@ -1503,14 +1625,16 @@ package amp_book_pkg;
         order_ref_t r = fresh_ref();
         int used = 0;
         add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid,
-            (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), $urandom_range(100, 1));
+            (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), $urandom_range(100, 1
+            ));
         expect_kinds($sformatf("random add %0d", n), "A/L");
         orders.push_back(r);
         foreach (model.cam_used[l]) used += model.cam_used[l];
         if (used > cam_peak) cam_peak = used;
         if (n % 4096 == 4095) begin
           while (ev_queue.size() >= 256) @(posedge vif.clk);
-          $display("%0d adds sent, %0d overflow entries used in the model at most", n + 1, cam_peak);
+          $display("%0d adds sent, %0d overflow entries used in the model at most", n + 1,
+                   cam_peak);
         end
       end
       expect_true(model.orders.num() == NumOrders, "store full in the model");
@@ -1539,8 +1663,8 @@ package amp_book_pkg;
       end
       add(1, 301, 5, Sell, ORD_LIMIT, 'h5678, 300, 10);
       expect_reject("store full again", RSN_STORE_FULL);
-      $display("directory: no DIRECTORY_FULL in %0d adds, at most %0d overflow entries in use", NumOrders + 300,
-               cam_peak);
+      $display("directory: no DIRECTORY_FULL in %0d adds, at most %0d overflow entries in use",
+               NumOrders + 300, cam_peak);
       expect_true(!model.reason_count.exists(RSN_DIRECTORY_FULL), "no DIRECTORY_FULL in the model");
       check_state("capacity");
     endtask
@@ -1577,8 +1701,8 @@ package amp_book_pkg;
       foreach (ax[k]) add(2, 3, 0, Sell, ORD_LIMIT, ax[k], price_of(0, 410 + k), 10);
       foreach (yw[k]) add(2, 3, 0, Sell, ORD_LIMIT, yw[k], price_of(0, 420 + k), 10);
       foreach (yb[k]) add(2, 3, 0, Sell, ORD_LIMIT, yb[k], price_of(0, 430 + k), 10);
-      expect_true(model.ways_used(0, a) == 4 && model.ways_used(1, b) == 4 &&
-                  model.ways_used(1, x) == 4 && model.ways_used(0, y) == 4, "sets a, b, x and y full");
+      expect_true(model.ways_used(0, a) == 4 && model.ways_used(1, b) == 4 && model.ways_used(1, x
+                  ) == 4 && model.ways_used(0, y) == 4, "sets a, b, x and y full");
 
       // a limit buy that fills one order and rests, after a way of x opened
       cancel(2, 3, 0, Sell, cx[1]);
@@ -1622,7 +1746,8 @@ package amp_book_pkg;
       int unsigned turnover = 0;
       int unsigned crossing = 0;
 
-      for (int i = 0; i < NumInstruments; i++) start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
+      for (int i = 0; i < NumInstruments; i++)
+        start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
       for (int l = 0; l < NumLanes; l++) for (int s = 0; s < 4; s++) open_session(l, s * 300 + l);
       drain();
 
@@ -1641,18 +1766,22 @@ package amp_book_pkg;
           crossing++;
         end else begin
           add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid,
-              (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), $urandom_range(100, 1));
+              (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256), $urandom_range(
+              100, 1));
           expect_kinds("add near a full book", "A/L");
           orders.push_back(r);
         end
         if (ev_queue.size() >= 256) while (ev_queue.size() >= 64) @(posedge vif.clk);
       end
       drain();
-      $display("turnover: %0d orders replaced, %0d crossing IOCs, %0d adds found both sets full, %0d moved an entry",
-               turnover, crossing, model.dir_probes, model.dir_moves);
+      $display(
+          "turnover: %0d orders replaced, %0d crossing IOCs, %0d adds found both sets full, %0d moved an entry",
+          turnover, crossing, model.dir_probes, model.dir_moves);
       expect_true(model.dir_probes >= 50, "at least 50 adds found both sets full");
-      expect_true(!model.reason_count.exists(RSN_DIRECTORY_FULL), "no DIRECTORY_FULL while handles remain");
-      expect_true(count_relocations == model.dir_moves, "relocation pulses match the model's moves");
+      expect_true(!model.reason_count.exists(RSN_DIRECTORY_FULL),
+                  "no DIRECTORY_FULL while handles remain");
+      expect_true(count_relocations == model.dir_moves,
+                  "relocation pulses match the model's moves");
       check_state("turnover");
     endtask
 
@@ -1677,8 +1806,8 @@ package amp_book_pkg;
           add(3, 2, 0, Sell, ORD_LIMIT, key[k], price_of(0, (k == best) ? 300 : 310 + k), 10 + k);
           expect_kinds("order into a full set", "A/L");
         end
-        expect_true(model.ways_used(0, set0) == 4 && model.ways_used(1, set1) == 4 && model.cam_used[3],
-                    "sets and overflow entry full");
+        expect_true(model.ways_used(0, set0) == 4 && model.ways_used(1, set1
+                    ) == 4 && model.cam_used[3], "sets and overflow entry full");
         add(4, 0, 0, Buy, ORD_LIMIT, 'h500 + round, price_of(0, 300), 10 + best);
         expect_kinds("fill deleting one way", "AFF/TL");
         for (int k = 0; k < 9; k++) begin
@@ -1760,7 +1889,8 @@ package amp_book_pkg;
         add(0, 1, 0, Sell, ORD_LIMIT, base + 2, price_of(0, 300), 10);
         add(1, 1, 0, Buy, ORD_IOC, base + 4, price_of(0, 300), 4);
         replace(0, 1, 0, Sell, base + 2, price_of(0, 300), 4);
-        expect_cancelled("replace to the filled quantity right behind the fill", RSN_REPLACE_FILLED, 6);
+        expect_cancelled("replace to the filled quantity right behind the fill", RSN_REPLACE_FILLED,
+                         6);
         add(0, 1, 0, Sell, ORD_LIMIT, base + 2, price_of(0, 300), 10);
         expect_kinds("ID used again right behind the replace cancel", "A/L");
         add(1, 1, 0, Buy, ORD_IOC, base + 5, price_of(0, 300), 3);
@@ -1841,7 +1971,7 @@ package amp_book_pkg;
       open_session(2, 8);
       open_session(1, 9);
       drain();
-      gap_percent = 0;
+      gap_percent   = 0;
       ready_percent = 100;
 
       for (int round = 0; round < 2; round++) begin
@@ -1882,7 +2012,7 @@ package amp_book_pkg;
 
         // sweep taking every other order of the session list
         for (int k = 0; k < 8; k++)
-          add(1, 7, k % 2, Sell, ORD_LIMIT, base + 32 + k, price_of(k % 2, 300 + k / 2), 10);
+        add(1, 7, k % 2, Sell, ORD_LIMIT, base + 32 + k, price_of(k % 2, 300 + k / 2), 10);
         add(1, 9, 0, Buy, ORD_LIMIT, base + 48, price_of(0, 302), 25);
         expect_kinds("sweep over alternate list entries", "AFFFFFF/TLTLTL");
         for (int k = 1; k < 8; k += 2) begin
@@ -1901,7 +2031,8 @@ package amp_book_pkg;
           add(1, 7, k % 4, Buy, ORD_LIMIT, base + 64 + k, price_of(k % 4, 50), 10);
           add(1, 9, k % 4, Buy, ORD_LIMIT, base + 64 + k, price_of(k % 4, 50), 10);
         end
-        for (int k = 0; k < 6; k++) replace(1, 7, k % 4, Buy, base + 64 + k, price_of(k % 4, 51), 20);
+        for (int k = 0; k < 6; k++)
+        replace(1, 7, k % 4, Buy, base + 64 + k, price_of(k % 4, 51), 20);
         for (int k = 5; k >= 0; k--) cancel(1, 9, k % 4, Buy, base + 64 + k);
         for (int k = 0; k < 6; k += 2) cancel(1, 7, k % 4, Buy, base + 64 + k);
         add(2, 8, 0, Sell, ORD_IOC, base + 80, price_of(0, 0), 100);
@@ -1924,7 +2055,8 @@ package amp_book_pkg;
     endfunction
 
     // cancel of a young order that the model defers; gives the cancel's sequence number
-    function longint unsigned defer(int lane, int session, int instrument, int side, longint unsigned coid);
+    function longint unsigned defer(int lane, int session, int instrument, int side,
+                                    longint unsigned coid);
       cancel(lane, session, instrument, side, coid);
       expect_kinds($sformatf("cancel of young order %0h", coid), "D/");
       return last_seq;
@@ -2064,7 +2196,8 @@ package amp_book_pkg;
       add(0, 1, 2, Sell, ORD_LIMIT, 'h30, 300, 10);
       at(bucket_ts(b) + 2);
       seqs[0] = defer(0, 1, 2, Sell, 'h30);
-      expect_true(due_ts(bucket_ts(b) + 1, 15 * 1024) == bucket_ts(b + 16), "due one wheel turn on");
+      expect_true(due_ts(bucket_ts(b) + 1, 15 * 1024) == bucket_ts(b + 16),
+                  "due one wheel turn on");
       for (int k = 1; k < 16; k++) begin
         time_event(bucket_ts(b + k) + 500);
         expect_kinds($sformatf("time event %0d buckets after the deferral", k), "/");
@@ -2209,7 +2342,8 @@ package amp_book_pkg;
       end
       time_event(bucket_ts(b + 16));
       expect_kinds("due bucket after the wrap", "C/L");
-      expect_fire("cancel of a 15-bucket dwell across the wrap", 0, 'h3, 0, bucket_ts(b + 16), seqs[0]);
+      expect_fire("cancel of a 15-bucket dwell across the wrap", 0, 'h3, 0, bucket_ts(b + 16),
+                  seqs[0]);
 
       // jumps of a whole stamp wrap and one bucket either side
       foreach (jumps[k]) begin
@@ -2232,8 +2366,8 @@ package amp_book_pkg;
       end
       add(0, 1, 3, Sell, ORD_LIMIT, 'h120, 400, 10);
       dues[15] = due_ts(now_ts, 1000);
-      expect_true(dues[15] == bucket_ts(b + 1) && dues[0] == bucket_ts(b + 16) && dues[14] == bucket_ts(b + 2),
-                  "dues one to sixteen buckets ahead");
+      expect_true(dues[15] == bucket_ts(b + 1) && dues[0] == bucket_ts(b + 16
+                  ) && dues[14] == bucket_ts(b + 2), "dues one to sixteen buckets ahead");
       for (int k = 0; k < 15; k++) seqs[k] = defer(0, 1, 2, Sell, 'h100 + k);
       seqs[15] = defer(0, 1, 3, Sell, 'h120);
       at(bucket_ts(b + 40));
@@ -2246,7 +2380,8 @@ package amp_book_pkg;
       end
       expect_kinds("jump over a full wheel turn", {fired, "A/", levels, "L"});
       expect_fire("first slot", 0, 'h120, 0, dues[15], seqs[15]);
-      for (int k = 0; k < 15; k++) expect_fire("slot in due order", 15 - k, 'h100 + k, 0, dues[k], seqs[k]);
+      for (int k = 0; k < 15; k++)
+        expect_fire("slot in due order", 15 - k, 'h100 + k, 0, dues[k], seqs[k]);
       cancel(1, 1, 1, Buy, 'h121);
 
       // a slot used again on the next turn
@@ -2284,9 +2419,12 @@ package amp_book_pkg;
         r.session = $urandom_range(3) * 300 + r.lane;
         r.side = $urandom_range(1);
         do r.coid = {$urandom, $urandom}; while (model.dir_find(r.lane, r.session, r.coid) != null);
-        r.price = price_of(instrument, (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256));
-        add(r.lane, r.session, instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(100, 1));
-        expect_true(last_kinds() == "A/L" || last_rpt(0).reason == RSN_DIRECTORY_FULL, "filler add");
+        r.price =
+            price_of(instrument, (r.side == Buy) ? $urandom_range(255) : $urandom_range(511, 256));
+        add(r.lane, r.session, instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(100, 1
+            ));
+        expect_true(last_kinds() == "A/L" || last_rpt(0).reason == RSN_DIRECTORY_FULL,
+                    "filler add");
         if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
       end
     endtask
@@ -2337,7 +2475,8 @@ package amp_book_pkg;
       expect_kinds("both deferred cancels find their handles reused", "ZZ/");
       expect_fire("handle reused by another key", 0, 'hA1, 1, due, seqs[0]);
       expect_fire("handle reused by the same key", 1, 'hA2, 1, due, seqs[1]);
-      expect_true(model.dir_find(0, 2, 'hA2) != null && model.dir_find(2, 2, 'hB1) != null, "new orders stay");
+      expect_true(model.dir_find(0, 2, 'hA2) != null && model.dir_find(2, 2, 'hB1) != null,
+                  "new orders stay");
       at(now_ts + 15 * 1024);
       cancel(0, 2, 1, Sell, 'hA2);
       expect_kinds("cancel of the order in the reused handle", "X/L");
@@ -2402,17 +2541,20 @@ package amp_book_pkg;
 
       // every cancel fires on one time event
       time_event(bucket_ts(bucket_of(now_ts) + 40));
-      expect_true(last_reports == WheelEntries && last_md == WheelEntries, "every deferred cancel fires");
+      expect_true(last_reports == WheelEntries && last_md == WheelEntries,
+                  "every deferred cancel fires");
       expect_fire("first cancel deferred", 0, young[0].coid, 0, due_ts(t, 15 * 1024), first_cancel);
       due = due_ts(t + WheelEntries - 1, 15 * 1024);
-      expect_fire("last cancel deferred", WheelEntries - 1, young[WheelEntries-1].coid, 0, due, last_cancel);
+      expect_fire("last cancel deferred", WheelEntries - 1, young[WheelEntries-1].coid, 0, due,
+                  last_cancel);
       drain();
       per_fire = real'(done_cycle[last_cancel] - done_cycle[first_cancel]) / real'(WheelEntries - 1);
       $display("MEASURE wheel_fire_cycles_per_cancel %.2f", per_fire);
       cancel(0, 2, 0, young[WheelEntries].side, young[WheelEntries].coid);
       expect_kinds("cancel of the order the full wheel refused, now old", "X/L");
       check_state("wheel drained");
-      if (per_fire > 4.1) abort($sformatf("%.2f cycles per fired cancel, one issue slot is 4", per_fire));
+      if (per_fire > 4.1)
+        abort($sformatf("%.2f cycles per fired cancel, one issue slot is 4", per_fire));
     endtask
 
     // ---------------------------------------------------------------------------
@@ -2445,7 +2587,8 @@ package amp_book_pkg;
     endfunction
 
     // two resting orders on one level, then a FOK of the first account
-    task fok_case(int i, bit twin_first, int unsigned qty, longint unsigned coid, string label, string kinds);
+    task fok_case(int i, bit twin_first, int unsigned qty, longint unsigned coid, string label,
+                  string kinds);
       add(twin_first ? 2 : 1, twin_first ? 5 : 1, i, Sell, ORD_LIMIT, coid, 303, 10);
       add(twin_first ? 1 : 2, twin_first ? 1 : 5, i, Sell, ORD_LIMIT, coid + 1, 303, 10);
       add(0, 1, i, Buy, ORD_FOK, coid + 2, 303, qty);
@@ -2472,7 +2615,8 @@ package amp_book_pkg;
       add(1, 1, i, Sell, ORD_LIMIT, c + 3, 300, 10);
       add(0, 1, i, Buy, ORD_LIMIT, c + 4, 300, 25);
       expect_kinds({tag, ": one level"}, one_level[mode]);
-      if (mode != STP_OFF) expect_stp({tag, ": one level"}, 3, (mode == STP_AGGRESSOR) ? c + 4 : c + 2);
+      if (mode != STP_OFF)
+        expect_stp({tag, ": one level"}, 3, (mode == STP_AGGRESSOR) ? c + 4 : c + 2);
       if (mode == STP_BOTH) expect_stp({tag, ": aggressor after the resting order"}, 4, c + 4);
       if (mode == STP_AGGRESSOR) expect_qty({tag, ": aggressor remainder"}, 3, 15, 0, 10);
       clear_instrument(i);
@@ -2485,9 +2629,11 @@ package amp_book_pkg;
       clear_instrument(i);
 
       // FOK: the check leaves out what STP would cancel and stops where it would cancel the aggressor
-      fok_case(i, 1'b1, 20, c + 8, {tag, ": FOK short of volume, same account first"}, fok_twin_short[mode]);
+      fok_case(i, 1'b1, 20, c + 8, {tag, ": FOK short of volume, same account first"},
+               fok_twin_short[mode]);
       fok_case(i, 1'b1, 10, c + 11, {tag, ": FOK, same account first"}, fok_twin_first[mode]);
-      fok_case(i, 1'b0, 15, c + 12, {tag, ": FOK short of volume, other first"}, fok_other_short[mode]);
+      fok_case(i, 1'b0, 15, c + 12, {tag, ": FOK short of volume, other first"},
+               fok_other_short[mode]);
       fok_case(i, 1'b0, 10, c + 14, {tag, ": FOK, other first"}, fok_other_first[mode]);
 
       // a crossing replace uses the account stored with the order, not the one its message carries
@@ -2498,7 +2644,8 @@ package amp_book_pkg;
       replace(0, 1, i, Buy, c + 16, 300, 20);
       session_account.delete(1);
       expect_kinds({tag, ": crossing replace"}, replace_kinds[mode]);
-      if (mode != STP_OFF) expect_stp({tag, ": crossing replace"}, 3, (mode == STP_AGGRESSOR) ? c + 16 : c + 18);
+      if (mode != STP_OFF)
+        expect_stp({tag, ": crossing replace"}, 3, (mode == STP_AGGRESSOR) ? c + 16 : c + 18);
       clear_instrument(i);
     endtask
 
@@ -2606,15 +2753,18 @@ package amp_book_pkg;
       add(0, 1, 0, Sell, ORD_LIMIT, 'h204, price_of(0, 300), 10);
       add(0, 1, 0, Sell, ORD_LIMIT, 'h205, price_of(0, 299), 10);
       add(0, 1, 0, Buy, ORD_LIMIT, 'h206, price_of(0, 102), 10);
-      for (int k = 0; k < 10; k++) add(0, 1, 1, Buy, ORD_LIMIT, 'h210 + k, price_of(1, 100 + k), 10);
+      for (int k = 0; k < 10; k++)
+        add(0, 1, 1, Buy, ORD_LIMIT, 'h210 + k, price_of(1, 100 + k), 10);
       mass_cancel(0, 1, 0, SIDE_BOTH);
       expect_kinds("level walk", "CCCCCCS/LLLLLL");
       expect_walk("level walk", '{'h202, 'h206, 'h203, 'h201, 'h205, 'h204});
       expect_summary("level walk", RSN_MASS_CANCEL, 6, 0, 0, 0);
-      expect_true(last_rpt(0).reason == RSN_MASS_CANCEL && last_rpt(0).leaves == 0, "mass cancel reason");
+      expect_true(last_rpt(0).reason == RSN_MASS_CANCEL && last_rpt(0).leaves == 0,
+                  "mass cancel reason");
 
       // one side: fewer orders on the named side than the session holds, but not on both sides
-      for (int k = 0; k < 20; k++) add(1, 1, 2, Sell, ORD_LIMIT, 'h2A0 + k, price_of(2, 300 + k), 10);
+      for (int k = 0; k < 20; k++)
+        add(1, 1, 2, Sell, ORD_LIMIT, 'h2A0 + k, price_of(2, 300 + k), 10);
       for (int k = 0; k < 3; k++) add(1, 1, 2, Buy, ORD_LIMIT, 'h2C0 + k, price_of(2, 90 + k), 10);
       add(0, 1, 2, Sell, ORD_LIMIT, 'h223, price_of(2, 299), 10);
       add(0, 1, 2, Buy, ORD_LIMIT, 'h221, price_of(2, 100), 10);
@@ -2632,7 +2782,8 @@ package amp_book_pkg;
       for (int round = 0; round < 2; round++) begin
         add(0, 1, 3, Buy, ORD_LIMIT, 'h231, price_of(3, 100), 10);
         add(0, 1, 3, Buy, ORD_LIMIT, 'h232, price_of(3, 101), 10);
-        for (int k = 0; k < 10 - round; k++) add(1, 1, 3, Sell, ORD_LIMIT, 'h2E0 + k, price_of(3, 300 + k), 10);
+        for (int k = 0; k < 10 - round; k++)
+        add(1, 1, 3, Sell, ORD_LIMIT, 'h2E0 + k, price_of(3, 300 + k), 10);
         expect_true(model.orders.num() == 46 - round, "orders counted for the walk choice");
         mass_cancel(0, 1, 3, SIDE_BOTH);
         if (round == 0) expect_walk("equal counts: session walk", '{'h231, 'h232});
@@ -2819,7 +2970,8 @@ package amp_book_pkg;
       halt_and_purge(6);
       expect_kinds("halt with purge", "MCCCCCCC/SLLLLLLL");
       expect_walk("halt with purge", '{'h502, 'h503, 'h504, 'h501, 'h506, 'h507, 'h505});
-      expect_true(last_rpt(1).reason == RSN_PURGE && last_rpt(7).reason == RSN_PURGE, "purge reason");
+      expect_true(last_rpt(1).reason == RSN_PURGE && last_rpt(7).reason == RSN_PURGE,
+                  "purge reason");
       time_event(due_ts(t + 20, 5000));
       expect_kinds("deferred cancel after the purge", "Z/");
       expect_fire("deferred cancel after the purge", 0, 'h503, 1, due_ts(t + 20, 5000), cancel_seq);
@@ -2851,8 +3003,9 @@ package amp_book_pkg;
       expect_summary("lane down", RSN_DISCONNECT, 6, 0, 0, 0);
       summary = last_rpt(6);
       expect_true(last_rpt(0).reason == RSN_DISCONNECT, "lane-down cancels give DISCONNECT");
-      expect_true(summary.lane == 3 && summary.session == 0 && summary.coid == 0 && summary.instrument == 0,
-                  "lane-down summary carries the lane");
+      expect_true(
+          summary.lane == 3 && summary.session == 0 && summary.coid == 0 && summary.instrument == 0,
+          "lane-down summary carries the lane");
       time_event(due_ts(t + 50, 5000));
       expect_kinds("deferred cancel after lane down", "Z/");
       expect_fire("deferred cancel after lane down", 0, 'h605, 1, due_ts(t + 50, 5000), cancel_seq);
@@ -2872,14 +3025,17 @@ package amp_book_pkg;
       for (int round = 0; round < 2; round++) begin
         longint unsigned c = 'h700 + 'h40 * round;
         ready_percent = (round == 0) ? 100 : 30;
-        for (int k = 0; k < 6; k++) add(6, 3, k % 3, Buy, ORD_LIMIT, c + k, price_of(k % 3, 100 + k), 10);
+        for (int k = 0; k < 6; k++)
+        add(6, 3, k % 3, Buy, ORD_LIMIT, c + k, price_of(k % 3, 100 + k), 10);
         cancel(6, 3, 2, Buy, c + 2);
         mass_cancel(6, 3, 255, SIDE_BOTH);
         expect_walk("mass cancel right behind adds and a cancel", '{c, c + 1, c + 3, c + 4, c + 5});
-        for (int k = 0; k < 6; k++) add(6, 3, k % 3, Sell, ORD_LIMIT, c + 8 + k, price_of(k % 3, 300 + k), 10);
+        for (int k = 0; k < 6; k++)
+        add(6, 3, k % 3, Sell, ORD_LIMIT, c + 8 + k, price_of(k % 3, 300 + k), 10);
         cancel(6, 3, 1, Sell, c + 12);
         lane_down(6);
-        expect_walk("lane down right behind adds and a cancel", '{c + 8, c + 9, c + 10, c + 11, c + 13});
+        expect_walk("lane down right behind adds and a cancel",
+                    '{c + 8, c + 9, c + 10, c + 11, c + 13});
         open_session(6, 3);
         for (int k = 0; k < 4; k++) add(6, 3, 0, Buy, ORD_LIMIT, c + 16 + k, price_of(0, 100), 10);
         mass_cancel(6, 3, 0, Buy);
@@ -2932,7 +3088,8 @@ package amp_book_pkg;
         do coid = {$urandom, $urandom}; while (model.dir_find(2, 3, coid) != null);
         price = price_of(0, (side == Buy) ? $urandom_range(255) : $urandom_range(511, 256));
         add(2, 3, 0, side, ORD_LIMIT, coid, price, $urandom_range(100, 1));
-        expect_true(last_kinds() == "A/L" || last_rpt(0).reason == RSN_DIRECTORY_FULL, "add of the large session");
+        expect_true(last_kinds() == "A/L" || last_rpt(0).reason == RSN_DIRECTORY_FULL,
+                    "add of the large session");
         if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
       end
       add(2, 3, 1, Buy, ORD_LIMIT, 'hB, price_of(1, 100), 10);
@@ -2949,7 +3106,8 @@ package amp_book_pkg;
       drain();
       stall = accept_cycle[next_seq] - accept_cycle[mass_seq];
       $display("MEASURE dr12_mass_cancel_one_order_stall_cycles %0d", stall);
-      $display("MEASURE dr12_mass_cancel_one_order_done_cycles %0d", done_cycle[mass_seq] - accept_cycle[mass_seq]);
+      $display("MEASURE dr12_mass_cancel_one_order_done_cycles %0d",
+               done_cycle[mass_seq] - accept_cycle[mass_seq]);
 
       // the long walk, for comparison
       mass_cancel(2, 3, 0, SIDE_BOTH);
@@ -2964,24 +3122,272 @@ package amp_book_pkg;
       check_state("dr12");
     endtask
 
+    // ---------------------------------------------------------------------------
+    // CALL AUCTION
+    // ---------------------------------------------------------------------------
+    task open_auction(int instrument, instr_cfg_t cfg);
+      commit(instrument, cfg, CMT_OK);
+      set_state(instrument, TS_AUCTION);
+      expect_kinds($sformatf("instrument %0d to call auction", instrument), "M/S");
+    endtask
+
+    // Into continuous, with the status the model gives. The book crosses afterwards exactly when
+    // the status is BOOK_CROSSED, and only OK changes the state.
+    function int to_continuous(int instrument, string label);
+      rpt_rec_t admin_rec;
+      int status;
+      trading_state_e previous = model.live[instrument].state;
+      set_state(instrument, TS_CONTINUOUS);
+      admin_rec = last_rpt(last_reports - 1);
+      status = admin_rec.aux[31:24];
+      expect_true(admin_rec.rtype == RPT_ADMIN, {label, ": the admin report comes last"});
+      expect_true((status == CMT_BOOK_CROSSED) == model.crossed(instrument), $sformatf(
+                  "%s: status %0d with the book %scrossed",
+                  label,
+                  status,
+                  model.crossed(
+                      instrument
+                  ) ? "" : "not "
+                  ));
+      expect_true(model.live[instrument].state == ((status == CMT_OK) ? TS_CONTINUOUS : previous), {
+                  label, ": state after the uncross"});
+      return status;
+    endfunction
+
+    function void expect_uncross_price(string label, int price);
+      expect_true(last_rpt(0).rtype == RPT_FILL && int'(last_rpt(0).price) == price, $sformatf(
+                  "%s: model uncrosses with %s, expected a fill at %0d",
+                  label,
+                  rpt_string(
+                      last_rpt(0)
+                  ),
+                  price
+                  ));
+    endfunction
+
+    function void expect_uncross(int instrument, string label, string kinds, int price);
+      void'(to_continuous(instrument, label));
+      expect_kinds(label, kinds);
+      expect_uncross_price(label, price);
+    endfunction
+
+    // DR-5: a bid of account A at 101 and asks of account A at 99 and of account X at 100.
+    // Kinds by STP mode (off, cancel resting, cancel aggressor, cancel both) for asks entered
+    // first and for the bid entered first.
+    task dr5_round(int i, stp_mode_e mode, bit bid_first, bit young);
+      string asks_first_kinds[4] = '{"FFM/TLLS", "CFFM/LTLLS", "CM/LS", "CCM/LLS"};
+      string bid_first_kinds[4] = '{"FFM/TLLS", "CM/LS", "CFFM/LTLLS", "CCM/LLS"};
+      string kinds = bid_first ? bid_first_kinds[mode] : asks_first_kinds[mode];
+      string tag = $sformatf(
+          "DR-5 on instrument %0d, STP %s, %s first%s",
+          i,
+          mode.name(),
+          bid_first ? "bid" : "asks",
+          young ? ", young" : ""
+      );
+      longint unsigned c = 'h5000 + 'h10 * i;
+      longint unsigned entered;
+      instr_cfg_t cfg = young ? make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT) : open_cfg();
+      int status;
+
+      open_auction(i, with_stp(cfg, mode));
+      if (bid_first) add(0, 1, i, Buy, ORD_LIMIT, c + 1, 101, 10);
+      add(2, 5, i, Sell, ORD_LIMIT, c + 2, 99, 10);
+      add(1, 1, i, Sell, ORD_LIMIT, c + 3, 100, 10);
+      if (!bid_first) add(0, 1, i, Buy, ORD_LIMIT, c + 1, 101, 10);
+      expect_true(model.crossed(i), {tag, ": crossed in the auction"});
+      entered = now_ts;
+
+      // The admin event is stamped past the dwell, but MRT in the uncross goes by the last
+      // message, so young orders stay protected.
+      if (young) advance_to(entered + 6000);
+      status = to_continuous(i, tag);
+      if (young && mode != STP_OFF) begin
+        expect_kinds(tag, "M/");
+        expect_true(status == CMT_BOOK_CROSSED, {tag, ": BOOK_CROSSED"});
+
+        // halted keeps the crossed book; a message past the dwell lets the next uncross through
+        set_state(i, TS_HALTED);
+        expect_kinds({tag, ": halted"}, "M/S");
+        expect_true(model.crossed(i), {tag, ": still crossed while halted"});
+        add(1, 1, NumInstruments - 1, Sell, ORD_LIMIT, c + 4, 500, 1);
+        status = to_continuous(i, {tag, ", from halted"});
+      end
+      expect_kinds(tag, kinds);
+      expect_true(status == CMT_OK, {tag, ": OK"});
+      check_state(tag);
+    endtask
+
+    task test_auction_dr5();
+      stp_sessions();
+      start_instrument(NumInstruments - 1, open_cfg());
+      for (int young = 0; young < 2; young++)
+        for (int bid_first = 0; bid_first < 2; bid_first++)
+          for (int mode = 0; mode < 4; mode++)
+            dr5_round(8 * young + 4 * bid_first + mode, stp_mode_e'(mode), bid_first, young);
+    endtask
+
+    // Each price rule decides one case alone, then the state rules of call auction.
+    task test_auction_rules();
+      instr_cfg_t cfg;
+      stp_sessions();
+
+      // orders that would match at once are rejected
+      open_auction(0, open_cfg());
+      add(0, 1, 0, Buy, ORD_IOC, 'h10, 160, 10);
+      expect_reject("IOC in call auction", RSN_STATE);
+      add(0, 1, 0, Buy, ORD_FOK, 'h11, 160, 10);
+      expect_reject("FOK in call auction", RSN_STATE);
+      add(0, 1, 0, Sell, ORD_MARKET, 'h12, 0, 10);
+      expect_reject("market order in call auction", RSN_STATE);
+
+      // rule 1: volume 30 only at 160
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h20, 160, 30);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h21, 150, 10);
+      expect_kinds("crossing ask rests", "A/L");
+      add(2, 5, 0, Sell, ORD_LIMIT, 'h22, 160, 20);
+      expect_uncross(0, "rule 1", "FFFFM/TLTLLS", 160);
+
+      // rule 2: volume 20 at 150 to 152, imbalance 0 only at 151
+      set_state(0, TS_AUCTION);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h30, 152, 20);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h31, 150, 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h32, 150, 20);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h33, 152, 10);
+      expect_uncross(0, "rule 2", "FFM/TLLS", 151);
+      expect_true(model.live[0].cfg.ref_price == 151, "reference price after rule 2");
+
+      // rule 3: volume and imbalance 10 from 150 to 160, reference 155
+      set_state(0, TS_AUCTION);
+      cancel(1, 1, 0, Buy, 'h31);
+      expect_kinds("cancel in call auction", "X/L");
+      cancel(0, 1, 0, Sell, 'h33);
+      set_state(0, TS_HALTED);
+      cfg = open_cfg();
+      cfg.ref_price = 155;
+      commit(0, cfg, CMT_OK);
+      set_state(0, TS_AUCTION);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h40, 160, 20);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'h41, 150, 10);
+      expect_uncross(0, "rule 3", "FFM/TLLS", 155);
+
+      // rule 4: tick 2, 150 and 152 tie on the first three rules around a reference of 151
+      cfg = make_cfg(2, 1, 0, 256, 1000, 0, MRT_OFF);
+      cfg.ref_price = 151;
+      open_auction(1, cfg);
+      add(1, 1, 1, Buy, ORD_LIMIT, 'h50, 152, 20);
+      add(0, 1, 1, Sell, ORD_LIMIT, 'h51, 150, 20);
+      expect_uncross(1, "rule 4", "FFM/TLLS", 150);
+
+      // one side empty, then no cross: no fills and the reference stays
+      set_state(1, TS_AUCTION);
+      add(1, 1, 1, Buy, ORD_LIMIT, 'h52, 152, 5);
+      void'(to_continuous(1, "one side empty"));
+      expect_kinds("one side empty", "M/S");
+      set_state(1, TS_AUCTION);
+      add(0, 1, 1, Sell, ORD_LIMIT, 'h53, 160, 5);
+      void'(to_continuous(1, "no cross"));
+      expect_kinds("no cross", "M/S");
+      expect_true(model.live[1].cfg.ref_price == 150,
+                  "reference price after uncrosses without fills");
+
+      // a replace rests crossed without matching, and the uncross finds it
+      set_state(1, TS_AUCTION);
+      replace(1, 1, 1, Buy, 'h52, 170, 5);
+      expect_kinds("crossing replace in call auction", "R/LL");
+      void'(to_continuous(1, "replace"));
+      expect_kinds("replace", "FFM/TLLS");
+
+      // Orders younger than the dwell fill and a young cancel is refused as in continuous. The
+      // young bid and ask of one account are passed over, so the second pass changes nothing.
+      cfg = with_stp(make_cfg(1, 1, 0, 512, 1000, 5000, MRT_REJECT), STP_RESTING);
+      open_auction(2, cfg);
+      add(1, 1, 2, Buy, ORD_LIMIT, 'h60, 200, 10);
+      add(0, 1, 2, Sell, ORD_LIMIT, 'h61, 190, 15);
+      add(2, 5, 2, Buy, ORD_LIMIT, 'h62, 195, 10);
+      cancel(0, 1, 2, Sell, 'h61);
+      expect_reject("young cancel in call auction", RSN_MRT);
+      expect_true(to_continuous(2, "young orders") == CMT_BOOK_CROSSED,
+                  "young orders: BOOK_CROSSED");
+      expect_kinds("young orders", "FFM/TLL");
+      expect_uncross_price("young orders", 190);
+      expect_true(model.live[2].cfg.ref_price == 190,
+                  "reference price after fills and BOOK_CROSSED");
+
+      // a halt keeps a crossed book, refuses orders and takes cancels
+      open_auction(3, open_cfg());
+      add(1, 1, 3, Buy, ORD_LIMIT, 'h70, 120, 10);
+      add(0, 1, 3, Sell, ORD_LIMIT, 'h71, 110, 10);
+      add(0, 1, 3, Sell, ORD_LIMIT, 'h72, 115, 10);
+      set_state(3, TS_HALTED);
+      expect_kinds("halt of a crossed book", "M/S");
+      add(0, 1, 3, Sell, ORD_LIMIT, 'h73, 115, 10);
+      expect_reject("new order while halted", RSN_STATE);
+      cancel(0, 1, 3, Sell, 'h72);
+      expect_kinds("cancel while halted", "X/L");
+      expect_true(model.crossed(3), "crossed while halted");
+      expect_uncross(3, "from halted", "FFM/TLLS", 110);
+      check_state("auction rules");
+    endtask
+
+    // Time from the accept of the state command to its last item, against the scan of
+    // 2n + 12 cycles for n levels with a margin, and 6 cycles a fill.
+    task uncross_time(int instrument, int ask_level, int bid_level);
+      int levels = bid_level - ask_level + 1;
+      longint unsigned seq;
+      longint unsigned cycles;
+      int fills;
+      add(0, 1, instrument, Sell, ORD_LIMIT, 'h100 + coid_count, ask_level, 10);
+      add(1, 1, instrument, Buy, ORD_LIMIT, 'h200 + coid_count, bid_level, 10);
+      coid_count++;
+      drain();
+      void'(to_continuous(instrument, $sformatf("%0d levels", levels)));
+      fills = 0;
+      for (int r = 0; r < last_reports; r++) if (last_rpt(r).rtype == RPT_FILL) fills++;
+      fills = fills / 2;
+      seq   = last_seq;
+      drain();
+      cycles = done_cycle[seq] - accept_cycle[seq];
+      $display("MEASURE uncross_cycles_%0d_levels %0d", levels, cycles);
+      if (cycles > 2 * levels + 64 + 6 * fills)
+        abort($sformatf(
+              "uncross of %0d levels took %0d cycles, bound %0d",
+              levels,
+              cycles,
+              2 * levels + 64 + 6 * fills
+              ));
+    endtask
+
+    task test_auction_time();
+      ready_percent = 100;
+      gap_percent   = 0;
+      stp_sessions();
+      open_auction(0, open_cfg());
+      uncross_time(0, 0, NumLevels - 1);
+      set_state(0, TS_AUCTION);
+      uncross_time(0, 300, 301);
+      check_state("uncross time");
+    endtask
+
     // ===========================================================================
     // RANDOM TRAFFIC
     // ===========================================================================
-    order_ref_t recent[$];
-    int         random_instruments[$];
-    int         random_lanes[$];
-    int         random_sessions[$];
+    order_ref_t      recent            [$];
+    int              random_instruments[$];
+    int              random_lanes      [$];
+    int              random_sessions   [$];
     longint unsigned coid_count;
-    int         halted_until[int];
-    int         random_spread = 16;  // levels an add may land on around the middle
-    int         random_cross = 3;  // of which this many cross the middle
+    int              halted_until[int];
+    int              random_spread          = 16;  // levels an add may land on around the middle
+    int              random_cross           = 3;  // of which this many cross the middle
 
     task random_setup();
       random_instruments = '{0, 1, 2, NumInstruments - 1};
       start_instrument(0, make_cfg(1, 1, -100, 512, 1000, 0, MRT_OFF));
       start_instrument(1, make_cfg(5, 10, -1000, 200, 100_000, 800, MRT_REJECT));
       start_instrument(2, make_cfg(25, 100, 0, 512, 50_000, 5000, MRT_REJECT));
-      start_instrument(NumInstruments - 1, make_cfg(1, 1, 32'h7FFF_FC00, 512, 32'hFFFF_FFFF, 0, MRT_OFF));
+      start_instrument(NumInstruments - 1, make_cfg(
+                       1, 1, 32'h7FFF_FC00, 512, 32'hFFFF_FFFF, 0, MRT_OFF));
       random_lanes = '{0, 0, 3, 3, 7, 7, 7};
       random_sessions = '{0, 1023, 5, 17, 0, 17, 1023};
       foreach (random_lanes[k]) open_session(random_lanes[k], random_sessions[k]);
@@ -2991,7 +3397,7 @@ package amp_book_pkg;
 
     function void random_add();
       int k = $urandom_range(random_lanes.size() - 1);
-      int instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+      int instrument = random_instruments[$urandom_range(random_instruments.size()-1)];
       int side = $urandom_range(1);
       instr_cfg_t cfg = model.live[instrument].cfg;
       int top = model.top_level(instrument);
@@ -3003,7 +3409,9 @@ package amp_book_pkg;
       int pick = $urandom_range(99);
       order_type_e order_type = (pick < 70) ? ORD_LIMIT : (pick < 82) ? ORD_IOC : (pick < 92) ? ORD_FOK : ORD_MARKET;
       order_ref_t r;
-      case ($urandom_range(199))
+      case ($urandom_range(
+          199
+      ))
         0: qty = 0;
         1: qty = cfg.max_qty + cfg.lot;
         2: price = cfg.band_high + cfg.tick;
@@ -3020,7 +3428,7 @@ package amp_book_pkg;
       coid_count++;
       r.coid = {32'(r.lane * 1024 + r.session), 32'(coid_count)};
       if ($urandom_range(49) == 0 && recent.size() != 0) begin
-        order_ref_t old = recent[$urandom_range(recent.size() - 1)];
+        order_ref_t old = recent[$urandom_range(recent.size()-1)];
         r.lane = old.lane;
         r.session = old.session;
         r.coid = old.coid;
@@ -3045,7 +3453,7 @@ package amp_book_pkg;
 
     // Mostly a resting order, sometimes one that may be gone.
     function void random_cancel_or_replace(bit is_replace);
-      order_ref_t r = recent[$urandom_range(recent.size() - 1)];
+      order_ref_t r = recent[$urandom_range(recent.size()-1)];
       amp_order live = pick_live();
       int instrument;
       int side;
@@ -3063,7 +3471,8 @@ package amp_book_pkg;
       side = r.side;
       cfg = model.live[instrument].cfg;
       if ($urandom_range(29) == 0) side = 1 - side;
-      if ($urandom_range(39) == 0) instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+      if ($urandom_range(39) == 0)
+        instrument = random_instruments[$urandom_range(random_instruments.size()-1)];
       if (!is_replace) begin
         cancel(r.lane, r.session, instrument, side, r.coid);
       end else begin
@@ -3089,8 +3498,9 @@ package amp_book_pkg;
       due = live.entry_ts + model.live[live.instrument].cfg.dwell - $urandom_range(1);
       if (due > now_ts) at(due);
       if ($urandom_range(1)) cancel(live.lane, live.session, live.instrument, live.side, live.coid);
-      else replace(live.lane, live.session, live.instrument, live.side, live.coid, live.price,
-                   model.live[live.instrument].cfg.lot * $urandom_range(25, 1));
+      else
+        replace(live.lane, live.session, live.instrument, live.side, live.coid, live.price,
+                model.live[live.instrument].cfg.lot * $urandom_range(25, 1));
     endfunction
 
     task random_traffic(int events);
@@ -3112,7 +3522,7 @@ package amp_book_pkg;
         else if (pick < 940) random_cancel_or_replace(1'b1);
         else if (pick < 960) time_event(now_ts + $urandom_range(3000, 1));
         else if (pick < 965) begin
-          int instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+          int instrument = random_instruments[$urandom_range(random_instruments.size()-1)];
           if (!halted_until.exists(instrument)) begin
             set_state(instrument, TS_HALTED);
             halted_until[instrument] = n + $urandom_range(20, 3);
@@ -3125,7 +3535,7 @@ package amp_book_pkg;
           open_session(random_lanes[k], random_sessions[k]);
         end else if (pick < 978) begin
           // settings other than tick and band may change under a resting book
-          int instrument = random_instruments[$urandom_range(random_instruments.size() - 1)];
+          int instrument = random_instruments[$urandom_range(random_instruments.size()-1)];
           instr_cfg_t cfg = model.live[instrument].cfg;
           cfg.max_qty = cfg.lot * $urandom_range(60, 20);
           if (cfg.mrt_mode != MRT_OFF) cfg.dwell = $urandom_range(6000, 1);
@@ -3144,8 +3554,8 @@ package amp_book_pkg;
     // busy: backpressure and idle input; fast: neither; hot: fast on a few levels of one instrument
     task test_random(string flavor);
       ready_percent = (flavor == "busy") ? 60 : 100;
-      gap_percent = (flavor == "busy") ? 15 : 0;
-      stall_bursts = (flavor == "busy");
+      gap_percent   = (flavor == "busy") ? 15 : 0;
+      stall_bursts  = (flavor == "busy");
       random_setup();
       if (flavor == "hot") begin
         random_instruments = '{0};
@@ -3154,8 +3564,8 @@ package amp_book_pkg;
       end
       random_traffic(random_events);
       check_state("random");
-      $display("random: %0d events, %0d fills, %0d reports, %0d market data", seq_next - seq_base, model.fills_done,
-               model.rpt_seq, model.md_seq);
+      $display("random: %0d events, %0d fills, %0d reports, %0d market data", seq_next - seq_base,
+               model.fills_done, model.rpt_seq, model.md_seq);
       foreach (model.reason_count[reason]) begin
         reason_e name = reason_e'(reason);
         $display("  reason %0d %s: %0d", reason, name.name(), model.reason_count[reason]);
@@ -3165,7 +3575,7 @@ package amp_book_pkg;
     // Reset with events and items in flight, then traffic again from a fresh model.
     task test_reset();
       ready_percent = 50;
-      gap_percent = 10;
+      gap_percent   = 10;
       random_setup();
       random_traffic(300);
       repeat ($urandom_range(40, 5)) @(posedge vif.clk);
@@ -3223,8 +3633,8 @@ package amp_book_pkg;
         if ($urandom_range(1) == 0) random_walk();
       end
       check_state("random walks");
-      $display("random walks: %0d events, %0d fills, %0d reports, %0d market data", seq_next - seq_base,
-               model.fills_done, model.rpt_seq, model.md_seq);
+      $display("random walks: %0d events, %0d fills, %0d reports, %0d market data",
+               seq_next - seq_base, model.fills_done, model.rpt_seq, model.md_seq);
       foreach (model.reason_count[reason]) begin
         reason_e name = reason_e'(reason);
         $display("  reason %0d %s: %0d", reason, name.name(), model.reason_count[reason]);
@@ -3242,8 +3652,9 @@ package amp_book_pkg;
       real per_event;
       real accept_rate;
       ready_percent = 100;
-      gap_percent = 0;
-      for (int i = 0; i < NumInstruments; i++) start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
+      gap_percent   = 0;
+      for (int i = 0; i < NumInstruments; i++)
+        start_instrument(i, make_cfg(1, 1, 0, 512, 1000, 0, MRT_OFF));
       for (int l = 0; l < NumLanes; l++) open_session(l, 1);
       ts_step = 20;
       for (int n = 0; n < 3000; n++) begin
@@ -3254,7 +3665,8 @@ package amp_book_pkg;
         r.side = $urandom_range(1);
         r.price = (r.side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
         r.coid = n;
-        add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(50, 1));
+        add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(
+            50, 1));
         live.push_back(r);
       end
       drain();
@@ -3270,7 +3682,8 @@ package amp_book_pkg;
           r.side = $urandom_range(1);
           r.price = (r.side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
           r.coid = 100_000 + n;
-          add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(50, 1));
+          add(r.lane, r.session, r.instrument, r.side, ORD_LIMIT, r.coid, r.price, $urandom_range(
+              50, 1));
           live.push_back(r);
         end else if (pick < 9) begin
           int k = $urandom_range(live.size() - 1);
@@ -3279,8 +3692,8 @@ package amp_book_pkg;
         end else begin
           int k = $urandom_range(live.size() - 1);
           live[k].price = (live[k].side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
-          replace(live[k].lane, live[k].session, live[k].instrument, live[k].side, live[k].coid, live[k].price,
-                  $urandom_range(50, 1));
+          replace(live[k].lane, live[k].session, live[k].instrument, live[k].side, live[k].coid,
+                  live[k].price, $urandom_range(50, 1));
         end
         expect_true(last_reports == 1, "non-crossing event gives one report");
         if (n == 0) first_seq = last_seq;
@@ -3289,26 +3702,31 @@ package amp_book_pkg;
       drain();
       per_event = real'(done_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured);
       accept_rate = real'(accept_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured - 1);
-      $display("throughput: %.2f cycles per event from first accept to last item, %.2f between accepts (target 8)",
-               per_event, accept_rate);
+      $display(
+          "throughput: %.2f cycles per event from first accept to last item, %.2f between accepts (target 8)",
+          per_event, accept_rate);
       check_state("throughput");
-      if (per_event > 8.0) abort($sformatf("throughput %.2f cycles per event, target 8", per_event));
+      if (per_event > 8.0)
+        abort($sformatf("throughput %.2f cycles per event, target 8", per_event));
     endtask
 
     // latency of an aggressor that fills that many resting orders, on one level or one level each
-    task fill_latency(int fills, bit spread, output longint unsigned done, output longint unsigned first);
+    task fill_latency(int fills, bit spread, output longint unsigned done,
+                      output longint unsigned first);
       longint unsigned seq;
       drain();
       for (int k = 0; k < fills; k++)
-        add(0, 1, 0, Sell, ORD_LIMIT, 'h10_000 + coid_count + k, price_of(0, spread ? 300 + k : 300), 10);
+        add(0, 1, 0, Sell, ORD_LIMIT, 'h10_000 + coid_count + k, price_of(0, spread ? 300 + k : 300
+            ), 10);
       coid_count += fills;
       drain();
-      add(1, 1, 0, Buy, ORD_LIMIT, 'h20_000 + coid_count, price_of(0, spread ? 300 + fills - 1 : 300), 10 * fills);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'h20_000 + coid_count, price_of(0, spread ? 300 + fills - 1 : 300
+          ), 10 * fills);
       coid_count++;
       expect_true(last_reports == 1 + 2 * fills, "every resting order filled");
       seq = last_seq;
       drain();
-      done = done_cycle[seq] - accept_cycle[seq];
+      done  = done_cycle[seq] - accept_cycle[seq];
       first = first_cycle[seq] - accept_cycle[seq];
     endtask
 
@@ -3321,7 +3739,7 @@ package amp_book_pkg;
       string layout[2] = '{"on one level", "one per level"};
       int many = 17;
       ready_percent = 100;
-      gap_percent = 0;
+      gap_percent   = 0;
       start_instrument(0, plain_cfg());
       open_session(0, 1);
       open_session(1, 1);
@@ -3329,14 +3747,15 @@ package amp_book_pkg;
         fill_latency(1, spread, done_one, first_one);
         fill_latency(many, spread, done_many, first_many);
         per_fill[spread] = real'(done_many - done_one) / real'(many - 1);
-        $display("fills %s: one fill %0d cycles to the first item and %0d to the last,", layout[spread],
-                 first_one, done_one);
-        $display("fills %s: %0d fills %0d to the last, %.2f per further fill (target 6)", layout[spread],
-                 many, done_many, per_fill[spread]);
+        $display("fills %s: one fill %0d cycles to the first item and %0d to the last,",
+                 layout[spread], first_one, done_one);
+        $display("fills %s: %0d fills %0d to the last, %.2f per further fill (target 6)",
+                 layout[spread], many, done_many, per_fill[spread]);
       end
       check_state("fill rate");
       if (per_fill[0] > 6.0 || per_fill[1] > 6.0)
-        abort($sformatf("%.2f and %.2f cycles per further fill, target 6", per_fill[0], per_fill[1]));
+        abort($sformatf("%.2f and %.2f cycles per further fill, target 6", per_fill[0], per_fill[1]
+              ));
     endtask
 
     // Latency of an aggressor that meets that many resting orders, every third one but the last of its own
@@ -3353,9 +3772,11 @@ package amp_book_pkg;
       end
       coid_count += items;
       drain();
-      add(0, 1, 0, Buy, ORD_LIMIT, 'h20_000 + coid_count, price_of(0, spread ? 300 + items - 1 : 300), 10 * fills);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'h20_000 + coid_count, price_of(0, spread ? 300 + items - 1 : 300
+          ), 10 * fills);
       coid_count++;
-      expect_true(last_reports == 1 + 2 * fills + (items - fills), "every resting order filled or cancelled");
+      expect_true(last_reports == 1 + 2 * fills + (items - fills),
+                  "every resting order filled or cancelled");
       seq = last_seq;
       drain();
       done = done_cycle[seq] - accept_cycle[seq];
@@ -3379,7 +3800,11 @@ package amp_book_pkg;
       end
       check_state("stp rate");
       if (per_item[0] > 6.0 || per_item[1] > 6.0)
-        abort($sformatf("%.2f and %.2f cycles per further fill or STP cancel, target 6", per_item[0], per_item[1]));
+        abort($sformatf(
+              "%.2f and %.2f cycles per further fill or STP cancel, target 6",
+              per_item[0],
+              per_item[1]
+              ));
     endtask
 
     book_out_t held_out;
@@ -3438,14 +3863,20 @@ package amp_book_pkg;
     endtask
 
     task watchdog_step();
-      if ((vif.ev_valid && vif.ev_ready) || (vif.out_valid && vif.out_ready) || !vif.rst_n) idle_cycles = 0;
+      if ((vif.ev_valid && vif.ev_ready) || (vif.out_valid && vif.out_ready) || !vif.rst_n)
+        idle_cycles = 0;
       else if (ev_queue.size() != 0 || vif.ev_valid || owed.size() != 0) idle_cycles++;
       if (idle_cycles > watchdog_cycles) begin
         if (owed.size() != 0) show_history(owed[0].seq);
-        abort($sformatf("watchdog: no transfer for %0d cycles, %0d events queued, %0d events owe items",
-                        idle_cycles, ev_queue.size(), owed.size()));
+        abort($sformatf(
+              "watchdog: no transfer for %0d cycles, %0d events queued, %0d events owe items",
+              idle_cycles,
+              ev_queue.size(),
+              owed.size()
+              ));
       end
-      if (cycle > max_cycles) abort($sformatf("watchdog: the test did not end in %0d cycles", max_cycles));
+      if (cycle > max_cycles)
+        abort($sformatf("watchdog: the test did not end in %0d cycles", max_cycles));
     endtask
 
     task run();
@@ -3462,7 +3893,8 @@ package amp_book_pkg;
       verbose = $test$plusargs("verbose");
       stall_bursts = 1'b0;
       void'($urandom(seed));
-      $display("book test %s, seed %0d, %0d instruments, %0d orders", test_name, seed, NumInstruments, NumOrders);
+      $display("book test %s, seed %0d, %0d instruments, %0d orders", test_name, seed,
+               NumInstruments, NumOrders);
 
       ts_step = 10;
       admin_tag = 1;
@@ -3499,14 +3931,17 @@ package amp_book_pkg;
         "dr12": test_dr12();
         "random_walks": test_random_walks("busy");
         "random_walks_fast": test_random_walks("fast");
+        "auction_dr5": test_auction_dr5();
+        "auction_rules": test_auction_rules();
+        "auction_time": test_auction_time();
         default: abort($sformatf("unknown test %s", test_name));
       endcase
 
       check_state("end");
-      $display("%0d events sent, %0d accepted, %0d items checked, %0d cycles", seq_next - seq_base, events_accepted,
-               items_seen, cycle);
-      $display("engine counters: %0d event pulses, %0d fill pulses, %0d reject pulses", count_events, count_fills,
-               count_rejects);
+      $display("%0d events sent, %0d accepted, %0d items checked, %0d cycles", seq_next - seq_base,
+               events_accepted, items_seen, cycle);
+      $display("engine counters: %0d event pulses, %0d fill pulses, %0d reject pulses",
+               count_events, count_fills, count_rejects);
       if (errors != 0) abort(first_error);
       $display("TEST PASSED");
       $finish;

@@ -181,3 +181,18 @@ TESTS += book_relocate
 book_relocate_TOP  := amp_book_tb
 book_relocate_F    := dv/book/book_tb.f
 book_relocate_ARGS := +seed=16 +test=relocate
+
+TESTS += book_auction_dr5
+book_auction_dr5_TOP  := amp_book_tb
+book_auction_dr5_F    := dv/book/book_tb.f
+book_auction_dr5_ARGS := +seed=43 +test=auction_dr5
+
+TESTS += book_auction_rules
+book_auction_rules_TOP  := amp_book_tb
+book_auction_rules_F    := dv/book/book_tb.f
+book_auction_rules_ARGS := +seed=44 +test=auction_rules
+
+TESTS += book_auction_time
+book_auction_time_TOP  := amp_book_tb
+book_auction_time_F    := dv/book/book_tb.f
+book_auction_time_ARGS := +seed=45 +test=auction_time
