@@ -710,6 +710,7 @@ package amp_top_env_pkg;
     endtask
 
     int admin_tag;
+    longint unsigned admin_fills;  // of the last command pushed in traffic
 
     function admin_cmd_t admin_cmd(admin_op_e op, int instrument, int state, int lane, int session,
                                    int shift, bit cancel = 0, bit purge = 0);
@@ -755,7 +756,9 @@ package amp_top_env_pkg;
       gw_hold = 1;
       while (!lanes_quiet_frames() || model.exp_rpt.size() != 0) @(posedge vif.clk);
       settle_time();
+      admin_fills = model.fills_done;
       model.admin(cmd);
+      admin_fills = model.fills_done - admin_fills;
       reg_write(RegAdminDoorbell, 1);
       gw_hold = 0;
     endtask

@@ -1601,6 +1601,209 @@ task test_wheel_full();
 endtask
 
 // ---------------------------------------------------------------------------
+// CALL AUCTION
+// ---------------------------------------------------------------------------
+// Random traffic with self-trade prevention on two instruments and sessions of different
+// lanes sharing accounts: instrument 1 cancels both with a 300 ns dwell, 2 cancels resting.
+task auction_setup(amp_random_flow flow);
+  instr_cfg_t both = instrument_config(5, 10, 100, 200, 1000, 300, MRT_REJECT);
+  instr_cfg_t resting = default_config();
+  both.stp_mode = STP_BOTH;
+  resting.stp_mode = STP_RESTING;
+  random_setup(flow);
+  for (int l = 1; l < NumLanes; l += 2) lane_session(l, 1, 1, 100 + l - 1);
+  admin(ADM_STATE, 1, TS_HALTED);
+  admin(ADM_STATE, 2, TS_HALTED);
+  shadow_write(1, both);
+  admin(ADM_COMMIT, 1);
+  shadow_write(2, resting);
+  admin(ADM_COMMIT, 2);
+  admin(ADM_STATE, 1, TS_CONTINUOUS);
+  admin(ADM_STATE, 2, TS_CONTINUOUS);
+  flow.corrupt_percent = 4;
+  foreach (beat_gap_percent[l]) beat_gap_percent[l] = 10;
+  rpt_bp_mode = 1;
+  rpt_bp_percent = 60;
+  md_bp_mode = 2;
+  md_bp_percent = 90;
+endtask
+
+// A state command pushed in traffic; gives the fills it made.
+task state_in_traffic(int instrument, int state, bit purge, output longint unsigned fills);
+  admin_in_traffic(admin_cmd(ADM_STATE, instrument, state, 0, 0, 0, 0, purge));
+  fills = admin_fills;
+  $display("state %0d of instrument %0d%s at cycle %0d: %0d fills, state %0d, %0d orders rest",
+           state, instrument, purge ? " with purge" : "", vif.cycle, fills,
+           model.live[instrument].state, model.resting_count());
+endtask
+
+function void expect_true_top(bit condition, string label);
+  if (!condition) tb_error($sformatf("test expectation failed: %s", label));
+endfunction
+
+task report_auction(string label);
+  $display("%s: %0d events, %0d fills, %0d lane rejects, %0d engine reports", label,
+           model.events_done, model.fills_done, lane_rejects_seen, engine_reports_seen);
+  foreach (model.reason_count[reason])
+    $display("  reason %0d: %0d", reason, model.reason_count[reason]);
+endtask
+
+// Instrument 2 collects orders in call auction while 0 and 1 trade, then uncrosses.
+task test_auction_mixed();
+  amp_random_flow flow = new(seed * 47);
+  amp_rng rng = new(seed * 53);
+  longint unsigned fills;
+  longint unsigned continuous_fills;
+  start_run(HoldWindowMin, 3000);
+  auction_setup(flow);
+  flow.instruments = 3;
+  fork
+    random_traffic(flow, 4000, rng);
+    begin
+      repeat (300) @(posedge vif.clk);
+      state_in_traffic(2, TS_AUCTION, 0, fills);
+      continuous_fills = model.fills_done;
+      repeat (5000) @(posedge vif.clk);
+      continuous_fills = model.fills_done - continuous_fills;
+      expect_true_top(model.crossed(2), "instrument 2 crosses in the auction");
+      state_in_traffic(2, TS_CONTINUOUS, 0, fills);
+      if (fills == 0) tb_error("the uncross of instrument 2 made no fills");
+      if (continuous_fills == 0) tb_error("no fills on the other instruments during the auction");
+    end
+  join
+  drain(1_000_000);
+  report_auction("auction beside continuous trading");
+  check_live("after the uncross", 2);
+  check_registers("auction beside continuous trading");
+endtask
+
+// Every transition between halted, continuous and call auction, first without the purge flag
+// and then with it, on two instruments while traffic runs. Both start halted, and each walks
+// the six transitions from its own point in the cycle.
+task test_auction_states();
+  amp_random_flow flow = new(seed * 59);
+  amp_rng rng = new(seed * 61);
+  int cycle_states[6] = '{
+      TS_CONTINUOUS,
+      TS_AUCTION,
+      TS_HALTED,
+      TS_AUCTION,
+      TS_CONTINUOUS,
+      TS_HALTED
+  };
+  longint unsigned fills;
+  start_run(HoldWindowMin, 3000);
+  auction_setup(flow);
+  flow.instruments = 3;
+  admin(ADM_STATE, 0, TS_HALTED);
+  admin(ADM_STATE, 2, TS_HALTED);
+  fork
+    random_traffic(flow, 8000, rng);
+    for (int purge = 0; purge < 2; purge++) begin
+      foreach (cycle_states[k]) begin
+        repeat (300 + rng.below(300)) @(posedge vif.clk);
+        state_in_traffic(0, cycle_states[k], purge, fills);
+        repeat (rng.below(200)) @(posedge vif.clk);
+        state_in_traffic(2, cycle_states[(k+3)%6], purge, fills);
+      end
+    end
+  join
+  drain(1_000_000);
+  report_auction("state transitions");
+  expect_reason(RSN_PURGE, "purge");
+  expect_reason(RSN_STATE, "orders refused while halted or in call auction");
+  check_registers("state transitions");
+endtask
+
+// A reset while a wide uncross runs, then a register access in the first cycle after
+// initialization, and an uncross again from a fresh start.
+task test_auction_reset();
+  instr_cfg_t wide = instrument_config(1, 1, 0, NumLevels - 1, 1000, 0, MRT_OFF);
+  amp_rng rng = new(seed * 67);
+  start_run();
+  open_session(0, 1, 11);
+  open_session(1, 1, 12);
+  shadow_write(0, wide);
+  admin(ADM_COMMIT, 0);
+  admin(ADM_STATE, 0, TS_AUCTION);
+  for (int k = 0; k < 60; k++) begin
+    send(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, 'h100 + k, rng.range(0, 255), rng.range(1, 50)));
+    send(1, new_order(
+         ORD_LIMIT, SIDE_BUY, 0, 1, 'h200 + k, rng.range(256, NumLevels - 1), rng.range(1, 50)));
+  end
+  drain();
+  rpt_bp_mode = 1;
+  rpt_bp_percent = 30;
+  push_admin(admin_cmd(ADM_STATE, 0, TS_CONTINUOUS, 0, 0, 0));
+  repeat (50 + rng.below(100)) @(posedge vif.clk);
+  $display("reset in the uncross after %0d of %0d reports", engine_reports_seen, model.rpt_seq);
+  if (model.exp_rpt.size() == 0) tb_error("the uncross ended before the reset");
+  rpt_bp_mode = 0;
+  foreach (heartbeat_enable[l]) heartbeat_enable[l] = 0;
+  first_access_case(1, 3);
+
+  // the same book again from scratch
+  foreach (heartbeat_enable[l]) heartbeat_enable[l] = 1;
+  configure_sequencer(HoldWindowMin, 2000, 32'hFFFF_FFFF);
+  open_session(0, 1, 11);
+  open_session(1, 1, 12);
+  shadow_write(0, wide);
+  admin(ADM_COMMIT, 0);
+  admin(ADM_STATE, 0, TS_AUCTION);
+  post(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, 'h300, 200, 30));
+  post(1, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'h301, 300, 20));
+  admin(ADM_STATE, 0, TS_CONTINUOUS);
+  if (model.fills_done != 1) tb_error("the uncross after the reset made no fill");
+  check_live("after the reset", 0);
+  check_registers("auction reset");
+endtask
+
+// Instruments 0 to 2 go through call auction and back while random traffic runs.
+task test_auction_random();
+  amp_random_flow flow = new(seed * 71);
+  amp_rng rng = new(seed * 73);
+  int frames = 6000;
+  int uncrosses = 0;
+  longint unsigned fills;
+  longint unsigned auction_fills = 0;
+  bit done = 0;
+  void'($value$plusargs("frames=%d", frames));
+  start_run(HoldWindowMin + rng.below(200), 3000);
+  auction_setup(flow);
+  flow.instruments  = 4;
+  flow.mass_percent = 3;
+  fork
+    begin
+      random_traffic(flow, frames, rng);
+      done = 1;
+    end
+    while (!done) begin
+      int instrument = rng.below(3);
+      repeat (200 + rng.below(1500)) @(posedge vif.clk);
+      if (model.live[instrument].state == TS_CONTINUOUS) begin
+        state_in_traffic(instrument, rng.chance(80) ? TS_AUCTION : TS_HALTED, rng.chance(20),
+                         fills);
+      end else begin
+        state_in_traffic(instrument, rng.chance(85) ? TS_CONTINUOUS : TS_HALTED, 0, fills);
+        uncrosses++;
+        auction_fills += fills;
+      end
+    end
+  join
+  for (int i = 0; i < 3; i++)
+    if (model.live[i].state != TS_CONTINUOUS) begin
+      state_in_traffic(i, TS_CONTINUOUS, 0, fills);
+      auction_fills += fills;
+    end
+  drain(1_000_000);
+  report_auction("random with call auctions");
+  $display("%0d state commands out of halted or call auction, %0d fills in uncrosses", uncrosses,
+           auction_fills);
+  if (auction_fills == 0) tb_error("no uncross filled");
+  check_registers("random with call auctions");
+endtask
+
+// ---------------------------------------------------------------------------
 // DISPATCH
 // ---------------------------------------------------------------------------
 task run_test(string name);
@@ -1645,6 +1848,10 @@ task run_test(string name);
     "purge_mid": test_purge_mid();
     "random_defer": test_random_defer();
     "wheel_full": test_wheel_full();
+    "auction_mixed": test_auction_mixed();
+    "auction_states": test_auction_states();
+    "auction_reset": test_auction_reset();
+    "auction_random": test_auction_random();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

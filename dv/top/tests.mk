@@ -239,3 +239,28 @@ TESTS += top_random_defer_seed2
 top_random_defer_seed2_TOP  := amp_top_tb
 top_random_defer_seed2_F    := dv/top/top_tb.f
 top_random_defer_seed2_ARGS := +seed=2 +test=random_defer
+
+TESTS += top_auction_mixed
+top_auction_mixed_TOP  := amp_top_tb
+top_auction_mixed_F    := dv/top/top_tb.f
+top_auction_mixed_ARGS := +seed=1 +test=auction_mixed
+
+TESTS += top_auction_states
+top_auction_states_TOP  := amp_top_tb
+top_auction_states_F    := dv/top/top_tb.f
+top_auction_states_ARGS := +seed=1 +test=auction_states
+
+TESTS += top_auction_reset
+top_auction_reset_TOP  := amp_top_tb
+top_auction_reset_F    := dv/top/top_tb.f
+top_auction_reset_ARGS := +seed=1 +test=auction_reset
+
+TESTS += top_auction_random
+top_auction_random_TOP  := amp_top_tb
+top_auction_random_F    := dv/top/top_tb.f
+top_auction_random_ARGS := +seed=1 +test=auction_random
+
+TESTS += top_auction_random_seed2
+top_auction_random_seed2_TOP  := amp_top_tb
+top_auction_random_seed2_F    := dv/top/top_tb.f
+top_auction_random_seed2_ARGS := +seed=2 +test=auction_random
