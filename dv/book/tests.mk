@@ -240,3 +240,17 @@ TESTS += book_core_stp_rate
 book_core_stp_rate_TOP  := amp_book_tb
 book_core_stp_rate_F    := dv/book/book_tb.f
 book_core_stp_rate_ARGS := +seed=1 +test=core_stp_rate
+TESTS += book_auction_dr5
+book_auction_dr5_TOP  := amp_book_tb
+book_auction_dr5_F    := dv/book/book_tb.f
+book_auction_dr5_ARGS := +seed=43 +test=auction_dr5
+
+TESTS += book_auction_rules
+book_auction_rules_TOP  := amp_book_tb
+book_auction_rules_F    := dv/book/book_tb.f
+book_auction_rules_ARGS := +seed=44 +test=auction_rules
+
+TESTS += book_auction_time
+book_auction_time_TOP  := amp_book_tb
+book_auction_time_F    := dv/book/book_tb.f
+book_auction_time_ARGS := +seed=45 +test=auction_time
