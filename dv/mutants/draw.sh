@@ -28,6 +28,7 @@ plan() {
     walker)          echo "amp_core_walk.sv|1|1" ;;
     handle_cancel)   echo "amp_core_hc.sv|1|1" ;;
     self_trade)      echo "amp_core_stp.sv|1|0" ;;
+    auction)         echo "amp_auction*|1|2" ;;
     *) return 1 ;;
   esac
 }
@@ -56,6 +57,9 @@ test_for() {
     amp_seq_time_point.sv) echo seq_time_events ;;
     amp_sequencer.sv | amp_seq_select.sv) echo seq_merge_random ;;
     amp_mrt_wheel.sv) echo wheel_random ;;
+    amp_auction.sv) echo auction_scan_narrow ;;
+    amp_auction_exec.sv | amp_auction_side.sv) echo auction_exec_random ;;
+    amp_auction_uncross.sv) echo book_auction_dr5 ;;
     amp_core_walk.sv) echo walk_scopes ;;
     amp_core_hc.sv) echo core_walk ;;
     amp_core_stp.sv) echo book_core_stp ;;
