@@ -338,8 +338,6 @@ module amp_match_core
   logic                                                       uncross_count_stp;
 
   // removals and items of the fill loop or the uncross, which never run at once
-  logic                                                       loop_dir_valid;
-  dir_req_t                                                   loop_dir_req;
   logic                                                       loop_sess_push;
   session_req_t                                               loop_sess_req;
   logic                                                       loop_free_push;
@@ -366,22 +364,6 @@ module amp_match_core
   // ---------------------------------------------------------------------------
   // ISSUE
   // ---------------------------------------------------------------------------
-  always_comb begin
-    stage_count = '0;
-    for (int k = 0; k < LookupStages; k++) begin
-      stage_book[k]       = lookup_stage_book[k];
-      stage_instrument[k] = lookup_stage_instrument[k];
-      stage_replace[k]    = lookup_stage_replace[k];
-      stage_count         = stage_count + 4'(lookup_stage_valid[k]);
-    end
-    for (int k = 0; k < UpdateStages; k++) begin
-      stage_book[LookupStages+k]       = update_stage_book[k];
-      stage_instrument[LookupStages+k] = update_stage_instrument[k];
-      stage_replace[LookupStages+k]    = update_stage_replace[k];
-      stage_count                      = stage_count + 4'(update_stage_valid[k]);
-    end
-  end
-
   amp_core_issue u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -917,127 +899,142 @@ module amp_match_core
       .count_stp        (uncross_count_stp)
   );
 
-  // The uncross busy flop selects between the two, so the request paths gain
-  // no compare.
-  always_comb begin
-    loop_dir_valid   = fill_dir_valid || uncross_dir_valid;
-    loop_dir_req     = uncross_busy ? uncross_dir_req : fill_dir_req;
-    loop_sess_push   = fill_sess_push || uncross_sess_push;
-    loop_sess_req    = uncross_busy ? uncross_sess_req : fill_sess_req;
-    loop_free_push   = fill_free_push || uncross_free_push;
-    loop_free_handle = uncross_busy ? uncross_free_handle : fill_free_handle;
-    loop_occ_push    = fill_occ_push || uncross_occ_push;
-    loop_occ_req     = uncross_busy ? uncross_occ_req : fill_occ_req;
-    loop_item_valid  = fill_item_valid || uncross_item_valid;
-    loop_item        = uncross_busy ? uncross_item : fill_item;
-  end
-
   // ---------------------------------------------------------------------------
   // PORT SCHEDULE
   // ---------------------------------------------------------------------------
-  // The stages own fixed phases of every port. The fill loop uses the book
-  // only while the stages hold its crossing order, and the uncross only while
-  // they are empty, so requests never meet. The bound checker asserts it.
-  logic              loop_level_rd_en;
-  level_addr_t       loop_level_rd_addr;
-  logic              loop_level_wr_en;
-  level_addr_t       loop_level_wr_addr;
-  level_ptr_t        loop_ptr_wdata;
-  agg_qty_t          loop_agg_wdata;
-  logic              loop_search_valid;
-  level_search_req_t loop_search_req;
-  logic              loop_order_rd_en;
-  handle_t           loop_order_rd_addr;
-  logic              loop_qty_wr_en;
-  handle_t           loop_qty_wr_addr;
-  order_qty_t        loop_qty_wdata;
-  logic              loop_lnext_en;
-  handle_t           loop_lnext_addr;
-  logic              loop_lprev_wr_en;
-  handle_t           loop_lprev_wr_addr;
-  handle_ptr_t       loop_lprev_wdata;
-
-  always_comb begin
-    loop_level_rd_en = fill_level_rd_en || uncross_level_rd_en;
-    loop_level_rd_addr = uncross_busy ? uncross_level_rd_addr : fill_level_rd_addr;
-    loop_level_wr_en = fill_level_wr_en || uncross_level_wr_en;
-    loop_level_wr_addr = uncross_busy ? uncross_level_wr_addr : fill_level_wr_addr;
-    loop_ptr_wdata = uncross_busy ? uncross_ptr_wdata : fill_ptr_wdata;
-    loop_agg_wdata = uncross_busy ? uncross_agg_wdata : fill_agg_wdata;
-    loop_search_valid = fill_search_valid || uncross_search_valid;
-    loop_search_req = uncross_busy ? uncross_search_req : fill_search_req;
-    loop_order_rd_en = fill_order_rd_en || uncross_order_rd_en;
-    loop_order_rd_addr = uncross_busy ? uncross_order_rd_addr : fill_order_rd_addr;
-    loop_qty_wr_en = fill_qty_wr_en || uncross_qty_wr_en;
-    loop_qty_wr_addr = uncross_busy ? uncross_qty_wr_addr : fill_qty_wr_addr;
-    loop_qty_wdata = uncross_busy ? uncross_qty_wdata : fill_qty_wdata;
-    loop_lnext_en = fill_lnext_rd_en || uncross_lnext_rd_en || uncross_lnext_wr_en;
-    loop_lnext_addr    = !uncross_busy ? fill_lnext_rd_addr
-                       : uncross_lnext_wr_en ? uncross_lnext_wr_addr : uncross_lnext_rd_addr;
-    loop_lprev_wr_en = fill_lprev_wr_en || uncross_lprev_wr_en;
-    loop_lprev_wr_addr = uncross_busy ? uncross_lprev_wr_addr : fill_lprev_wr_addr;
-    loop_lprev_wdata = uncross_busy ? uncross_lprev_wdata : fill_lprev_wdata;
-  end
-
-  always_comb begin
-    dir_req_valid = lookup_dir_valid || update_dir_valid || loop_dir_valid;
-    dir_req = lookup_dir_valid ? lookup_dir_req : update_dir_valid ? update_dir_req : loop_dir_req;
-  end
-
-  // ladder
-  always_comb begin
-    ptr_en = lookup_level_rd_en || update_level_wr_en || loop_level_rd_en || loop_level_wr_en ||
-             walk_level_rd_en;
-    ptr_we = update_level_wr_en || loop_level_wr_en;
-    ptr_addr  = lookup_level_rd_en ? lookup_level_rd_addr
-              : update_level_wr_en ? update_level_wr_addr
-              : loop_level_wr_en   ? loop_level_wr_addr
-              : walk_level_rd_en   ? walk_level_rd_addr : loop_level_rd_addr;
-    ptr_wdata = update_level_wr_en ? update_ptr_wdata : loop_ptr_wdata;
-
-    agg_en = ptr_en;
-    agg_we = ptr_we;
-    agg_addr = ptr_addr;
-    agg_wdata = update_level_wr_en ? update_agg_wdata : loop_agg_wdata;
-
-    mrt_en = lookup_level_rd_en || update_level_wr_en;
-    mrt_we = update_level_wr_en;
-    mrt_addr = lookup_level_rd_en ? lookup_level_rd_addr : update_level_wr_addr;
-    mrt_wdata = update_mrt_wdata;
-  end
-
-  // the walker searches only while the fill loop and the uncross are idle
-  assign search_valid = loop_search_valid || walk_search_valid;
-  assign search_req   = walk_search_valid ? walk_search_req : loop_search_req;
-
-  // order store
-  always_comb begin
-    rec_en = lookup_order_rd_en || loop_order_rd_en || update_rec_wr_en;
-    rec_we = update_rec_wr_en;
-    rec_addr  = lookup_order_rd_en ? lookup_order_rd_addr
-              : update_rec_wr_en   ? update_rec_wr_addr : loop_order_rd_addr;
-    rec_wdata = update_rec_wdata;
-
-    qty_en = lookup_order_rd_en || loop_order_rd_en || update_qty_wr_en || loop_qty_wr_en;
-    qty_we = update_qty_wr_en || loop_qty_wr_en;
-    qty_addr  = lookup_order_rd_en ? lookup_order_rd_addr
-              : update_qty_wr_en   ? update_qty_wr_addr
-              : loop_qty_wr_en     ? loop_qty_wr_addr : loop_order_rd_addr;
-    qty_wdata = update_qty_wr_en ? update_qty_wdata : loop_qty_wdata;
-
-    lnext_en = lookup_order_rd_en || loop_lnext_en || update_lnext_wr_en || walk_lnext_rd_en;
-    lnext_we = update_lnext_wr_en || uncross_lnext_wr_en;
-    lnext_addr  = lookup_order_rd_en ? lookup_order_rd_addr
-                : update_lnext_wr_en ? update_lnext_wr_addr
-                : walk_lnext_rd_en   ? walk_lnext_rd_addr : loop_lnext_addr;
-    lnext_wdata = update_lnext_wr_en ? update_lnext_wdata : uncross_lnext_wdata;
-
-    lprev_en = lookup_order_rd_en || update_lprev_wr_en || loop_lprev_wr_en;
-    lprev_we = update_lprev_wr_en || loop_lprev_wr_en;
-    lprev_addr  = lookup_order_rd_en ? lookup_order_rd_addr
-                : update_lprev_wr_en ? update_lprev_wr_addr : loop_lprev_wr_addr;
-    lprev_wdata = update_lprev_wr_en ? update_lprev_wdata : loop_lprev_wdata;
-  end
+  amp_core_schedule u_schedule (
+      .lookup_dir_valid     (lookup_dir_valid),
+      .lookup_dir_req       (lookup_dir_req),
+      .lookup_order_rd_en   (lookup_order_rd_en),
+      .lookup_order_rd_addr (lookup_order_rd_addr),
+      .lookup_level_rd_en   (lookup_level_rd_en),
+      .lookup_level_rd_addr (lookup_level_rd_addr),
+      .update_dir_valid     (update_dir_valid),
+      .update_dir_req       (update_dir_req),
+      .update_level_wr_en   (update_level_wr_en),
+      .update_level_wr_addr (update_level_wr_addr),
+      .update_ptr_wdata     (update_ptr_wdata),
+      .update_agg_wdata     (update_agg_wdata),
+      .update_mrt_wdata     (update_mrt_wdata),
+      .update_rec_wr_en     (update_rec_wr_en),
+      .update_rec_wr_addr   (update_rec_wr_addr),
+      .update_rec_wdata     (update_rec_wdata),
+      .update_qty_wr_en     (update_qty_wr_en),
+      .update_qty_wr_addr   (update_qty_wr_addr),
+      .update_qty_wdata     (update_qty_wdata),
+      .update_lnext_wr_en   (update_lnext_wr_en),
+      .update_lnext_wr_addr (update_lnext_wr_addr),
+      .update_lnext_wdata   (update_lnext_wdata),
+      .update_lprev_wr_en   (update_lprev_wr_en),
+      .update_lprev_wr_addr (update_lprev_wr_addr),
+      .update_lprev_wdata   (update_lprev_wdata),
+      .fill_level_rd_en     (fill_level_rd_en),
+      .fill_level_rd_addr   (fill_level_rd_addr),
+      .fill_level_wr_en     (fill_level_wr_en),
+      .fill_level_wr_addr   (fill_level_wr_addr),
+      .fill_ptr_wdata       (fill_ptr_wdata),
+      .fill_agg_wdata       (fill_agg_wdata),
+      .fill_search_valid    (fill_search_valid),
+      .fill_search_req      (fill_search_req),
+      .fill_order_rd_en     (fill_order_rd_en),
+      .fill_order_rd_addr   (fill_order_rd_addr),
+      .fill_qty_wr_en       (fill_qty_wr_en),
+      .fill_qty_wr_addr     (fill_qty_wr_addr),
+      .fill_qty_wdata       (fill_qty_wdata),
+      .fill_lnext_rd_en     (fill_lnext_rd_en),
+      .fill_lnext_rd_addr   (fill_lnext_rd_addr),
+      .fill_lprev_wr_en     (fill_lprev_wr_en),
+      .fill_lprev_wr_addr   (fill_lprev_wr_addr),
+      .fill_lprev_wdata     (fill_lprev_wdata),
+      .fill_dir_valid       (fill_dir_valid),
+      .fill_dir_req         (fill_dir_req),
+      .fill_sess_push       (fill_sess_push),
+      .fill_sess_req        (fill_sess_req),
+      .fill_free_push       (fill_free_push),
+      .fill_free_handle     (fill_free_handle),
+      .fill_occ_push        (fill_occ_push),
+      .fill_occ_req         (fill_occ_req),
+      .fill_item_valid      (fill_item_valid),
+      .fill_item            (fill_item),
+      .uncross_busy         (uncross_busy),
+      .uncross_level_rd_en  (uncross_level_rd_en),
+      .uncross_level_rd_addr(uncross_level_rd_addr),
+      .uncross_level_wr_en  (uncross_level_wr_en),
+      .uncross_level_wr_addr(uncross_level_wr_addr),
+      .uncross_ptr_wdata    (uncross_ptr_wdata),
+      .uncross_agg_wdata    (uncross_agg_wdata),
+      .uncross_search_valid (uncross_search_valid),
+      .uncross_search_req   (uncross_search_req),
+      .uncross_order_rd_en  (uncross_order_rd_en),
+      .uncross_order_rd_addr(uncross_order_rd_addr),
+      .uncross_qty_wr_en    (uncross_qty_wr_en),
+      .uncross_qty_wr_addr  (uncross_qty_wr_addr),
+      .uncross_qty_wdata    (uncross_qty_wdata),
+      .uncross_lnext_rd_en  (uncross_lnext_rd_en),
+      .uncross_lnext_rd_addr(uncross_lnext_rd_addr),
+      .uncross_lnext_wr_en  (uncross_lnext_wr_en),
+      .uncross_lnext_wr_addr(uncross_lnext_wr_addr),
+      .uncross_lnext_wdata  (uncross_lnext_wdata),
+      .uncross_lprev_wr_en  (uncross_lprev_wr_en),
+      .uncross_lprev_wr_addr(uncross_lprev_wr_addr),
+      .uncross_lprev_wdata  (uncross_lprev_wdata),
+      .uncross_dir_valid    (uncross_dir_valid),
+      .uncross_dir_req      (uncross_dir_req),
+      .uncross_sess_push    (uncross_sess_push),
+      .uncross_sess_req     (uncross_sess_req),
+      .uncross_free_push    (uncross_free_push),
+      .uncross_free_handle  (uncross_free_handle),
+      .uncross_occ_push     (uncross_occ_push),
+      .uncross_occ_req      (uncross_occ_req),
+      .uncross_item_valid   (uncross_item_valid),
+      .uncross_item         (uncross_item),
+      .walk_level_rd_en     (walk_level_rd_en),
+      .walk_level_rd_addr   (walk_level_rd_addr),
+      .walk_lnext_rd_en     (walk_lnext_rd_en),
+      .walk_lnext_rd_addr   (walk_lnext_rd_addr),
+      .walk_search_valid    (walk_search_valid),
+      .walk_search_req      (walk_search_req),
+      .loop_sess_push       (loop_sess_push),
+      .loop_sess_req        (loop_sess_req),
+      .loop_free_push       (loop_free_push),
+      .loop_free_handle     (loop_free_handle),
+      .loop_occ_push        (loop_occ_push),
+      .loop_occ_req         (loop_occ_req),
+      .loop_item_valid      (loop_item_valid),
+      .loop_item            (loop_item),
+      .dir_req_valid        (dir_req_valid),
+      .dir_req              (dir_req),
+      .ptr_en               (ptr_en),
+      .ptr_we               (ptr_we),
+      .ptr_addr             (ptr_addr),
+      .ptr_wdata            (ptr_wdata),
+      .agg_en               (agg_en),
+      .agg_we               (agg_we),
+      .agg_addr             (agg_addr),
+      .agg_wdata            (agg_wdata),
+      .mrt_en               (mrt_en),
+      .mrt_we               (mrt_we),
+      .mrt_addr             (mrt_addr),
+      .mrt_wdata            (mrt_wdata),
+      .search_valid         (search_valid),
+      .search_req           (search_req),
+      .rec_en               (rec_en),
+      .rec_we               (rec_we),
+      .rec_addr             (rec_addr),
+      .rec_wdata            (rec_wdata),
+      .qty_en               (qty_en),
+      .qty_we               (qty_we),
+      .qty_addr             (qty_addr),
+      .qty_wdata            (qty_wdata),
+      .lnext_en             (lnext_en),
+      .lnext_we             (lnext_we),
+      .lnext_addr           (lnext_addr),
+      .lnext_wdata          (lnext_wdata),
+      .lprev_en             (lprev_en),
+      .lprev_we             (lprev_we),
+      .lprev_addr           (lprev_addr),
+      .lprev_wdata          (lprev_wdata)
+  );
 
   // ---------------------------------------------------------------------------
   // SESSION, FREE LIST AND OCCUPANCY QUEUES
@@ -1104,71 +1101,49 @@ module amp_match_core
   // ---------------------------------------------------------------------------
   // STATUS
   // ---------------------------------------------------------------------------
-  // A crossing order may issue while older events finish stages 7 to 9,
-  // which use no port that its first stages use on the same cycle. Its own
-  // instrument is settled by the scoreboard, other instruments do not matter.
-  assign cross_quiet = lookup_stage_valid == '0 && !update_stage_valid[0] && !fill_active &&
-                       free_empty;
-  assign issue_quiet = stage_count == '0 && !fill_active && queues_empty;
-  assign book_quiet = issue_quiet && sess_empty && sess_idle;
+  amp_core_status u_status (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .lookup_stage_valid     (lookup_stage_valid),
+      .lookup_stage_book      (lookup_stage_book),
+      .lookup_stage_instrument(lookup_stage_instrument),
+      .lookup_stage_replace   (lookup_stage_replace),
+      .update_stage_valid     (update_stage_valid),
+      .update_stage_book      (update_stage_book),
+      .update_stage_instrument(update_stage_instrument),
+      .update_stage_replace   (update_stage_replace),
+      .stage_book             (stage_book),
+      .stage_instrument       (stage_instrument),
+      .stage_replace          (stage_replace),
+      .stage_count            (stage_count),
+      .fill_active            (fill_active),
+      .free_empty             (free_empty),
+      .queues_empty           (queues_empty),
+      .sess_empty             (sess_empty),
+      .sess_idle              (sess_idle),
+      .cross_quiet            (cross_quiet),
+      .issue_quiet            (issue_quiet),
+      .book_quiet             (book_quiet),
+      .count_event_done       (count_event_done),
+      .count_reject           (count_reject),
+      .count_reason           (count_reason),
+      .count_deferred         (count_deferred),
+      .count_fired            (count_fired),
+      .count_fire_late        (count_fire_late),
+      .count_mass_cancel      (count_mass_cancel),
+      .count_fill             (count_fill),
+      .count_stp_cancel       (count_stp_cancel),
+      .uncross_count_fill     (uncross_count_fill),
+      .uncross_count_stp      (uncross_count_stp),
+      .uncross_done           (uncross_done),
+      .count                  (count),
+      .update_sess_push       (update_sess_push),
+      .update_sess_req        (update_sess_req),
+      .loop_sess_push         (loop_sess_push),
+      .loop_sess_req          (loop_sess_req),
+      .side_count             (side_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count <= '0;
-    end else begin
-      count.event_done  <= count_event_done;
-      count.fill        <= count_fill || uncross_count_fill;
-      count.reject      <= count_reject;
-      count.reason      <= count_reject ? count_reason : RSN_NONE;
-      count.mass_cancel <= count_mass_cancel;
-      count.deferred    <= count_deferred;
-      count.fired       <= count_fired;
-      count.fire_late   <= count_fire_late;
-      count.stp_cancel  <= count_stp_cancel || uncross_count_stp;
-      count.uncross     <= uncross_done;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // RESTING ORDERS PER INSTRUMENT AND SIDE
-  // ---------------------------------------------------------------------------
-  // Every order that rests links into its session list and every order that
-  // leaves the book unlinks, so the session requests carry the count.
-  logic   side_push_q;
-  logic   side_add_q;
-  instr_t side_instrument_q;
-  logic   side_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_push_q <= 1'b0;
-    end else begin
-      side_push_q <= (update_sess_push && update_sess_req.op inside {SESS_LINK, SESS_UNLINK}) ||
-                     loop_sess_push;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    side_add_q        <= update_sess_push && update_sess_req.op == SESS_LINK;
-    side_instrument_q <= update_sess_push ? update_sess_req.instrument : loop_sess_req.instrument;
-    side_q            <= update_sess_push ? update_sess_req.side : loop_sess_req.side;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < NumInstruments; i++) begin
-        for (int side = 0; side < NumSides; side++) begin
-          side_count[i][side] <= '0;
-        end
-      end
-    end else if (side_push_q) begin
-      if (side_add_q) begin
-        side_count[side_instrument_q][side_q] <= side_count[side_instrument_q][side_q] + 1'b1;
-      end else begin
-        side_count[side_instrument_q][side_q] <= side_count[side_instrument_q][side_q] - 1'b1;
-      end
-    end
-  end
 
   logic unused_ok;
 

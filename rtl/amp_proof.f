@@ -61,6 +61,8 @@ rtl/amp_core_queues.sv
 rtl/amp_core_hc.sv
 rtl/amp_core_walk.sv
 rtl/amp_core_walk_sva.sv
+rtl/amp_core_schedule.sv
+rtl/amp_core_status.sv
 rtl/amp_match_core.sv
 rtl/amp_match_core_sva.sv
 rtl/amp_core_hc_sva.sv
