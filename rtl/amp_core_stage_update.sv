@@ -322,109 +322,30 @@ module amp_core_stage_update
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 6: ITEM LIST
+  // ITEM LIST AND REPORTS
   // ---------------------------------------------------------------------------
-  item_e [ItemsPerEvent-1:0] items;
-  logic [1:0] item_count;
-  reason_e    cancel_reason;
+  item_e   [ItemsPerEvent-1:0] items;
+  logic    [              1:0] item_count;
+  reason_e                     cancel_reason;
 
-  always_comb begin
-    unique case (event_6.vev.ev.msg.order_type)
-      ORD_FOK:    cancel_reason = RSN_FOK_KILL;
-      ORD_MARKET: cancel_reason = RSN_MARKET_REMAIN;
-      default:    cancel_reason = RSN_IOC_REMAINDER;
-    endcase
-  end
-
-  always_comb begin
-    for (int k = 0; k < ItemsPerEvent; k++) begin
-      items[k] = ITEM_NONE;
-    end
-    item_count = 2'd0;
-    unique case (event_6.action)
-      ACT_REJECT: begin
-        items[0]   = ITEM_REJECT;
-        item_count = 2'd1;
-      end
-      ACT_REST: begin
-        items[0]   = ITEM_ACK_NEW;
-        items[1]   = ITEM_NEW_LEVEL;
-        item_count = 2'd2;
-      end
-      ACT_NO_REST: begin
-        items[0]   = ITEM_ACK_NEW;
-        items[1]   = ITEM_CANCELLED;
-        item_count = 2'd2;
-      end
-      ACT_FILL_NEW: begin
-        if (rest_new) begin
-          items[0]   = ITEM_NEW_LEVEL;
-          item_count = 2'd1;
-        end else if (drop_new) begin
-          items[0]   = ITEM_CANCELLED;
-          item_count = 2'd1;
-        end
-      end
-      ACT_CANCEL: begin
-        items[0]   = by_handle ? ITEM_CANCELLED : ITEM_ACK_CANCEL;
-        items[1]   = ITEM_OLD_LEVEL;
-        item_count = 2'd2;
-      end
-      ACT_DEFER: begin
-        items[0]   = ITEM_DEFERRED;
-        item_count = 2'd1;
-      end
-      ACT_LATE: begin
-        items[0]   = ITEM_DEFER_LATE;
-        item_count = 2'd1;
-      end
-      ACT_REPLACE_FILLED: begin
-        items[0]   = ITEM_CANCELLED;
-        items[1]   = ITEM_OLD_LEVEL;
-        item_count = 2'd2;
-      end
-      ACT_KEEP, ACT_REQUEUE: begin
-        items[0]   = ITEM_ACK_REPLACE;
-        items[1]   = ITEM_NEW_LEVEL;
-        item_count = 2'd2;
-      end
-      ACT_MOVE: begin
-        items[0]   = ITEM_ACK_REPLACE;
-        items[1]   = ITEM_OLD_LEVEL;
-        items[2]   = ITEM_NEW_LEVEL;
-        item_count = 2'd3;
-      end
-      ACT_FILL_REPLACE: begin
-        items[0] = ITEM_OLD_LEVEL;
-        if (move) begin
-          items[1]   = ITEM_NEW_LEVEL;
-          item_count = 2'd2;
-        end else if (stopped) begin
-          items[0]   = ITEM_CANCELLED;
-          items[1]   = ITEM_OLD_LEVEL;
-          item_count = 2'd2;
-        end else begin
-          item_count = 2'd1;
-        end
-      end
-      ACT_ADMIN: begin
-        items[0] = ITEM_ADMIN;
-        if (event_6.vev.ev.admin.op == ADM_STATE && event_6.vev.admin_status == CMT_OK) begin
-          items[1]   = ITEM_STATE;
-          item_count = 2'd2;
-        end else begin
-          item_count = 2'd1;
-        end
-      end
-      ACT_SUMMARY: begin
-        items[0]   = ITEM_SUMMARY;
-        item_count = 2'd1;
-      end
-      default: begin
-        item_count = 2'd0;
-      end
-    endcase
-  end
+  amp_core_update_items u_items (
+      .event_6      (event_6),
+      .rest_new     (rest_new),
+      .drop_new     (drop_new),
+      .move         (move),
+      .stopped      (stopped),
+      .by_handle    (by_handle),
+      .fill_go      (fill_go),
+      .items        (items),
+      .item_count   (item_count),
+      .cancel_reason(cancel_reason),
+      .valid_q      (valid_q),
+      .event_q      (event_q),
+      .update_q     (update_q),
+      .update_7     (update_7),
+      .item_valid   (item_valid),
+      .item         (item)
+  );
 
   always_comb begin
     update_d = '0;
@@ -656,165 +577,32 @@ module amp_core_stage_update
   end
 
   // ---------------------------------------------------------------------------
-  // REPORTS, ONE ITEM A CYCLE FROM STAGE 7
+  // WHEEL PUSH, WALKS AND COUNTERS
   // ---------------------------------------------------------------------------
-  // The head item of a crossing order leaves in stage 6, ahead of its fills.
-  book_out_t head_item;
-
-  always_comb begin
-    report_t report;
-    if (event_6.op == OP_NEW) begin
-      report        = message_report(event_6.vev, RPT_ACK_NEW, RSN_NONE);
-      report.leaves = event_6.vev.ev.msg.qty;
-    end else begin
-      report            = message_report(event_6.vev, RPT_ACK_REPLACE, RSN_NONE);
-      report.order_type = event_6.rec.order_type;
-      report.leaves     = event_6.new_leaves;
-      report.filled     = event_6.qty.filled;
-    end
-    head_item = report_item(report, 1'b0);
-  end
-
-  always_comb begin
-    item_valid = 1'b0;
-    item       = '0;
-    if (fill_go) begin
-      item_valid = 1'b1;
-      item       = head_item;
-    end else begin
-      for (int k = 1; k < UpdateStages; k++) begin
-        if (valid_q[k] && update_q[k].item_count > 2'(k - 1)) begin
-          item_valid = 1'b1;
-          item = build_item(
-            update_q[k].items[k-1],
-            event_q[k],
-            k == 1 ? update_7 : update_q[k],
-            update_q[k].item_count == 2'(k)
-          );
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // WHEEL PUSH
-  // ---------------------------------------------------------------------------
-  // The due bucket is ceil((entry + dwell) / bucket), taken as
-  // ((entry + dwell - 1) >> shift) + 1: add in stages 5 and 6, shift in 7,
-  // increment and push in 8.
-  bucket_t  due_shifted_q;
-  book_ev_t push_event;
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      due_shifted_q <= event_q[1].due_sum >> bucket_shift;
-    end
-  end
-
-  assign push_event      = event_q[2];
-  assign push_valid      = valid_q[2] && advance && push_event.action == ACT_DEFER;
-  assign push_due_bucket = due_shifted_q + 1'b1;
-
-  always_comb begin
-    push_entry            = '0;
-    push_entry.handle     = push_event.dir.handle;
-    push_entry.instrument = push_event.rec.instrument;
-    push_entry.side       = push_event.rec.side;
-    push_entry.entry_seq  = push_event.rec.entry_seq;
-    push_entry.cancel_seq = push_event.vev.ev.seq;
-    if (push_event.op == OP_HCANCEL) begin
-      push_entry.lane    = push_event.rec.lane;
-      push_entry.session = push_event.rec.session;
-      push_entry.coid    = push_event.rec.coid;
-    end else begin
-      push_entry.lane    = push_event.vev.ev.lane;
-      push_entry.session = push_event.vev.ev.msg.session;
-      push_entry.coid    = push_event.vev.ev.msg.coid;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // WALKS
-  // ---------------------------------------------------------------------------
-  book_ev_t last_event;
-  logic     last_valid;
-
-  assign last_event = event_q[UpdateStages-1];
-  assign last_valid = valid_q[UpdateStages-1];
-
-  always_comb begin
-    walk_start                = 1'b0;
-    walk_start_cmd            = '0;
-    walk_start_cmd.lane       = last_event.vev.ev.lane;
-    walk_start_cmd.session    = last_event.vev.ev.msg.session;
-    walk_start_cmd.instrument = last_event.vev.ev.msg.instrument;
-    walk_start_cmd.side       = last_event.vev.ev.msg.side;
-    walk_start_cmd.seq        = last_event.vev.ev.seq;
-    walk_start_cmd.ts         = last_event.vev.ev.ts;
-    unique case (last_event.op)
-      OP_MASS_CANCEL: begin
-        walk_start          = last_event.action != ACT_REJECT;
-        walk_start_cmd.kind = WALK_MASS;
-      end
-      OP_LANE_DOWN: begin
-        walk_start          = 1'b1;
-        walk_start_cmd.kind = WALK_LANE;
-      end
-      OP_ADMIN: begin
-        walk_start_cmd.lane       = last_event.vev.ev.admin.lane[LaneWidth-1:0];
-        walk_start_cmd.session    = last_event.vev.ev.admin.session;
-        walk_start_cmd.instrument = last_event.vev.ev.admin.instrument;
-        if (last_event.vev.ev.admin.op == ADM_SESSION_DOWN) begin
-          walk_start          = last_event.vev.ev.admin.cancel;
-          walk_start_cmd.kind = WALK_SESSION;
-        end else begin
-          walk_start = last_event.vev.ev.admin.op == ADM_STATE &&
-                       last_event.vev.ev.admin.state == TS_HALTED &&
-                       last_event.vev.ev.admin.purge;
-          walk_start_cmd.kind = WALK_PURGE;
-        end
-        walk_start = walk_start && last_event.vev.admin_status == CMT_OK;
-      end
-      default: begin
-        walk_start = 1'b0;
-      end
-    endcase
-    walk_start = walk_start && last_valid;
-  end
-
-  logic unused_records;
-
-  assign unused_records = ^{push_event, last_event};
-  assign walk_start_vev = last_event.vev;
-  assign walk_count     = last_valid && last_event.op == OP_HCANCEL ? last_event.hc_count
-                                                                    : WALK_COUNT_NONE;
-
-  // ---------------------------------------------------------------------------
-  // COUNTERS AND SCOREBOARD VIEW
-  // ---------------------------------------------------------------------------
-  // Cancels by handle and walk ends are not events of the ordered stream.
-  assign count_event_done = last_valid && last_event.op != OP_HCANCEL &&
-                            last_event.op != OP_WALK_END;
-  assign count_reject = last_valid && last_event.action == ACT_REJECT;
-  assign count_reason = last_event.reason;
-  assign count_deferred = push_valid;
-  assign count_fired      = last_valid && last_event.op == OP_HCANCEL &&
-                            last_event.hc_kind == HC_FIRE && last_event.action == ACT_CANCEL;
-  assign count_fire_late = last_valid && last_event.action == ACT_LATE;
-
-  always_comb begin
-    for (int k = 0; k < UpdateStages; k++) begin
-      stage_valid[k] = valid_q[k];
-      stage_book[k]       = valid_q[k] && ((event_q[k].vev.ev.kind == EV_MESSAGE &&
-                                            event_q[k].vev.reject == RSN_NONE &&
-                                            (event_q[k].op == OP_NEW ||
-                                             event_q[k].op == OP_CANCEL ||
-                                             event_q[k].op == OP_REPLACE)) ||
-                                           event_q[k].op == OP_HCANCEL);
-      stage_instrument[k] = event_q[k].vev.instrument;
-      stage_replace[k] = stage_book[k] && event_q[k].op == OP_REPLACE;
-      stage_defer[k] = valid_q[k] && k < 3 && event_q[k].action == ACT_DEFER;
-    end
-  end
+  amp_core_update_retire u_retire (
+      .clk             (clk),
+      .advance         (advance),
+      .valid_q         (valid_q),
+      .event_q         (event_q),
+      .bucket_shift    (bucket_shift),
+      .push_valid      (push_valid),
+      .push_entry      (push_entry),
+      .push_due_bucket (push_due_bucket),
+      .walk_start      (walk_start),
+      .walk_start_cmd  (walk_start_cmd),
+      .walk_start_vev  (walk_start_vev),
+      .walk_count      (walk_count),
+      .count_event_done(count_event_done),
+      .count_reject    (count_reject),
+      .count_reason    (count_reason),
+      .count_deferred  (count_deferred),
+      .count_fired     (count_fired),
+      .count_fire_late (count_fire_late),
+      .stage_valid     (stage_valid),
+      .stage_book      (stage_book),
+      .stage_instrument(stage_instrument),
+      .stage_replace   (stage_replace),
+      .stage_defer     (stage_defer)
+  );
 
 endmodule

@@ -48,6 +48,8 @@ rtl/amp_mrt_wheel.sv
 rtl/amp_mrt_wheel_sva.sv
 rtl/amp_core_issue.sv
 rtl/amp_core_stage_lookup.sv
+rtl/amp_core_update_items.sv
+rtl/amp_core_update_retire.sv
 rtl/amp_core_stage_update.sv
 rtl/amp_core_stp.sv
 rtl/amp_core_fill.sv
