@@ -523,9 +523,11 @@ already have a deferred cancel are skipped. Each order is judged by its own
 instrument's live settings.
 
 SESSION_DOWN with the cancel flag cancels every resting order of the session.
-A lane-down event cancels every resting order of every session of the lane. A
-change to halted with the purge flag cancels every resting order of the
-instrument. These cancels ignore MRT. An order with a deferred cancel is
+A lane-down event cancels every resting order of every session of the lane,
+and leaves the lane's engine sessions open. An accepted STATE command to
+halted with the purge flag cancels every resting order of the instrument, also
+when the instrument was already halted. The purge flag of a STATE command to
+another state does nothing. These cancels ignore MRT. An order with a deferred cancel is
 cancelled too, and the deferred cancel later gives DEFER_LATE.
 
 Each of these operations walks a list of orders and holds the engine until it
