@@ -1,6 +1,7 @@
 // AXI4-Lite register block: settings, shadow table, admin queue, sessions and status.
 module amp_csr
   import amp_pkg::*;
+  import amp_csr_pkg::*;
 #(
     parameter int unsigned CounterWidth = 32,
     parameter int unsigned AdminQueueDepth = 4,
@@ -71,45 +72,6 @@ module amp_csr
   // ---------------------------------------------------------------------------
   // REGISTER MAP
   // ---------------------------------------------------------------------------
-  typedef logic [AxilAddrWidth-1:0] addr_t;
-  typedef logic [AxilDataWidth-1:0] word_t;
-
-  localparam addr_t AddrId = 16'h0000;
-  localparam addr_t AddrVersion = 16'h0004;
-  localparam addr_t AddrConfig = 16'h0008;
-  localparam addr_t AddrStatus = 16'h0010;
-  localparam addr_t AddrLiveOrders = 16'h0014;
-  localparam addr_t AddrEgressStatus = 16'h0018;
-  localparam addr_t AddrWheelStatus = 16'h001C;
-  localparam addr_t AddrWheelHighWater = 16'h0020;
-  localparam addr_t AddrHoldWindow = 16'h0100;
-  localparam addr_t AddrSkewBound = 16'h0104;
-  localparam addr_t AddrLaneTimeout = 16'h0108;
-  localparam addr_t AddrCancelOnDisconnect = 16'h010C;
-  localparam addr_t AddrLaneEnable = 16'h0110;
-  localparam addr_t AddrInstrSelect = 16'h0200;
-  localparam addr_t AddrCommitStatus = 16'h0204;
-  localparam addr_t AddrShadowBase = 16'h0220;  // words 0 to 8
-  localparam addr_t AddrLiveBase = 16'h0260;  // words 0 to 7
-  localparam addr_t AddrAdminCommand = 16'h0300;
-  localparam addr_t AddrAdminTarget = 16'h0304;
-  localparam addr_t AddrAdminArgument = 16'h0308;
-  localparam addr_t AddrAdminDoorbell = 16'h030C;
-  localparam addr_t AddrAdminQueue = 16'h0310;
-  localparam addr_t AddrSessionLane = 16'h0400;
-  localparam addr_t AddrSessionIndex = 16'h0404;
-  localparam addr_t AddrSessionData = 16'h0408;
-  localparam addr_t AddrSessionDoorbell = 16'h040C;
-  localparam addr_t AddrCounterClear = 16'h0500;
-  localparam addr_t AddrWideCountBase = 16'h0510;  // low and high word per counter
-  localparam addr_t AddrLaneHealthBase = 16'h0600;  // 16 bytes per lane
-  localparam addr_t AddrLaneEventBase = 16'h0700;  // 8 bytes per lane
-  localparam addr_t AddrRejectCountBase = 16'h0800;  // one word per reason code
-
-  localparam int unsigned ShadowWords = 8;  // words 0 to 7 live in the instrument control
-  localparam int unsigned StateWord = 8;
-  localparam int unsigned LiveWords = 8;
-
   // 64-bit counters in register order
   localparam int unsigned WideEvent = 0;
   localparam int unsigned WideFill = 1;
@@ -132,9 +94,6 @@ module amp_csr
   localparam word_t IdValue = 32'h414D_5048;
   localparam word_t VersionValue = 32'h0001_0000;
   localparam word_t ConfigValue = {11'd0, 5'(HandleWidth), 8'(NumInstruments), 8'(NumLanes)};
-  localparam logic [HoldWindowWidth-1:0] HoldWindowReset = HoldWindowWidth'(64);
-  localparam logic [SkewWidth-1:0] SkewBoundReset = SkewWidth'(1_000_000);
-  localparam logic [TimeoutWidth-1:0] LaneTimeoutReset = TimeoutWidth'(4_000);
   localparam int unsigned AdminLevelWidth = $clog2(AdminQueueDepth + 1);
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -225,257 +184,44 @@ module amp_csr
   end
 
   // ---------------------------------------------------------------------------
-  // REGISTERS
+  // WRITES
   // ---------------------------------------------------------------------------
-  logic [HoldWindowWidth-1:0] hold_window_q;
-  logic [SkewWidth-1:0] skew_bound_q;
-  logic [TimeoutWidth-1:0] lane_timeout_q;
-  logic [NumLanes-1:0] cancel_on_disconnect_q;
-  logic [NumLanes-1:0] lane_enable_q;
-  instr_t instr_select_q;
-  admin_cmd_t admin_fields_q;  // fields of the next doorbell
-  lane_t session_lane_q;
-  session_t session_index_q;
-  logic session_enable_q;
-  account_t session_account_q;
-  word_t wide_high_q[WideCounters];  // high words latched by a low-word read
-  word_t watermark_high_q[NumLanes];
+  instr_t                           instr_select;
+  admin_cmd_t                       admin_fields;
+  logic                             admin_in_ready;
+  logic       [AdminLevelWidth-1:0] admin_level;
+  lane_t                            session_lane;
+  session_t                         session_index;
+  logic                             session_enable;
+  account_t                         session_account;
+  logic                             counter_clear;
 
-  assign seq_cfg.hold_window          = hold_window_q;
-  assign seq_cfg.skew_bound           = skew_bound_q;
-  assign seq_cfg.lane_timeout         = lane_timeout_q;
-  assign seq_cfg.cancel_on_disconnect = cancel_on_disconnect_q;
-  assign seq_cfg.lane_enable          = lane_enable_q;
-
-  // ---------------------------------------------------------------------------
-  // WRITE DECODE
-  // ---------------------------------------------------------------------------
-  typedef enum logic [4:0] {
-    WrNone,
-    WrHoldWindow,
-    WrSkewBound,
-    WrLaneTimeout,
-    WrCancelOnDisconnect,
-    WrLaneEnable,
-    WrInstrSelect,
-    WrShadow,
-    WrAdminCommand,
-    WrAdminTarget,
-    WrAdminArgument,
-    WrAdminDoorbell,
-    WrSessionLane,
-    WrSessionIndex,
-    WrSessionData,
-    WrSessionDoorbell,
-    WrCounterClear
-  } write_target_e;
-
-  write_target_e                       write_target;
-  logic                                write_value_bad;
-  logic                                write_commit;
-  logic                                admin_in_ready;
-  logic                                admin_push;
-  logic          [AdminLevelWidth-1:0] admin_level;
-  logic                                counter_clear;
-  logic          [                3:0] shadow_word;
-
-  assign shadow_word = 4'((wr_addr_q - AddrShadowBase) >> 2);
-
-  always_comb begin
-    write_target    = WrNone;
-    write_value_bad = 1'b0;
-    case (wr_addr_q)
-      AddrHoldWindow: begin
-        write_target    = WrHoldWindow;
-        write_value_bad = wr_data_q < word_t'(HoldWindowMin) || wr_data_q > word_t'(HoldWindowMax);
-      end
-      AddrSkewBound:   write_target = WrSkewBound;
-      AddrLaneTimeout: write_target = WrLaneTimeout;
-      AddrCancelOnDisconnect: begin
-        write_target    = WrCancelOnDisconnect;
-        write_value_bad = (wr_data_q >> NumLanes) != '0;
-      end
-      AddrLaneEnable: begin
-        write_target    = WrLaneEnable;
-        write_value_bad = (wr_data_q >> NumLanes) != '0;
-      end
-      AddrInstrSelect: begin
-        write_target    = WrInstrSelect;
-        write_value_bad = wr_data_q >= word_t'(NumInstruments);
-      end
-      AddrAdminCommand: begin
-        write_target    = WrAdminCommand;
-        write_value_bad = wr_data_q[15:4] != '0 || wr_data_q[3:0] > 4'(ADM_BUCKET_SHIFT);
-      end
-      AddrAdminTarget: begin
-        write_target = WrAdminTarget;
-        write_value_bad = wr_data_q[15:11] != '0 || wr_data_q[31:26] != '0 ||
-            word_t'(wr_data_q[10:8]) >= word_t'(NumLanes) ||
-            word_t'(wr_data_q[25:16]) >= word_t'(SessionsPerLane);
-      end
-      AddrAdminArgument: begin
-        write_target = WrAdminArgument;
-        write_value_bad = wr_data_q[3:2] != '0 || wr_data_q[7:5] != '0 ||
-            wr_data_q[15:9] != '0 || wr_data_q[31:21] != '0;
-      end
-      AddrAdminDoorbell: begin
-        write_target    = WrAdminDoorbell;
-        write_value_bad = wr_data_q[31:1] != '0 || (wr_data_q[0] && !admin_in_ready);
-      end
-      AddrSessionLane: begin
-        write_target    = WrSessionLane;
-        write_value_bad = wr_data_q >= word_t'(NumLanes);
-      end
-      AddrSessionIndex: begin
-        write_target    = WrSessionIndex;
-        write_value_bad = wr_data_q >= word_t'(SessionsPerLane);
-      end
-      AddrSessionData: begin
-        write_target    = WrSessionData;
-        write_value_bad = wr_data_q[31:17] != '0;
-      end
-      AddrSessionDoorbell: begin
-        write_target    = WrSessionDoorbell;
-        write_value_bad = wr_data_q[31:1] != '0;
-      end
-      AddrCounterClear: begin
-        write_target    = WrCounterClear;
-        write_value_bad = wr_data_q[31:1] != '0;
-      end
-      default: begin
-        if (wr_addr_q >= AddrShadowBase && wr_addr_q < AddrShadowBase + addr_t'(4 * ShadowWords) &&
-            wr_addr_q[1:0] == 2'b00) begin
-          write_target = WrShadow;
-          // modes word: mrt_mode in bits 1:0 (0 to 2), stp_mode in bits 5:4
-          if (shadow_word == 4'd7) begin
-            write_value_bad = wr_data_q[31:6] != '0 || wr_data_q[3:2] != '0 ||
-                wr_data_q[1:0] == 2'b11;
-          end
-        end
-      end
-    endcase
-  end
-
-  assign write_error  = write_target == WrNone || wr_strb_q != '1 || write_value_bad;
-  assign write_commit = access_state == AccWriteApply && !write_error;
-
-  // SETTINGS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_window_q          <= HoldWindowReset;
-      skew_bound_q           <= SkewBoundReset;
-      lane_timeout_q         <= LaneTimeoutReset;
-      cancel_on_disconnect_q <= '0;
-      lane_enable_q          <= '1;
-    end else if (write_commit) begin
-      case (write_target)
-        WrHoldWindow:         hold_window_q <= wr_data_q[HoldWindowWidth-1:0];
-        WrSkewBound:          skew_bound_q <= wr_data_q[SkewWidth-1:0];
-        WrLaneTimeout:        lane_timeout_q <= wr_data_q[TimeoutWidth-1:0];
-        WrCancelOnDisconnect: cancel_on_disconnect_q <= wr_data_q[NumLanes-1:0];
-        WrLaneEnable:         lane_enable_q <= wr_data_q[NumLanes-1:0];
-        default:              ;
-      endcase
-    end
-  end
-
-  // INSTRUMENT SHADOW
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      instr_select_q <= '0;
-    end else if (write_commit && write_target == WrInstrSelect) begin
-      instr_select_q <= instr_t'(wr_data_q);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_wr <= '0;
-    end else begin
-      shadow_wr.valid      <= write_commit && write_target == WrShadow;
-      shadow_wr.instrument <= instr_select_q;
-      shadow_wr.field      <= shadow_word;
-      shadow_wr.data       <= wr_data_q;
-    end
-  end
-
-  // ADMIN COMMAND FIELDS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admin_fields_q <= '0;
-    end else if (write_commit) begin
-      case (write_target)
-        WrAdminCommand: begin
-          admin_fields_q.op  <= admin_op_e'(wr_data_q[3:0]);
-          admin_fields_q.tag <= wr_data_q[31:16];
-        end
-        WrAdminTarget: begin
-          admin_fields_q.instrument <= wr_data_q[7:0];
-          admin_fields_q.lane       <= wr_data_q[10:8];
-          admin_fields_q.session    <= wr_data_q[25:16];
-        end
-        WrAdminArgument: begin
-          admin_fields_q.state  <= trading_state_e'(wr_data_q[1:0]);
-          admin_fields_q.purge  <= wr_data_q[4];
-          admin_fields_q.cancel <= wr_data_q[8];
-          admin_fields_q.shift  <= wr_data_q[20:16];
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // The queue holds a copy of the fields, so later field writes never change a queued command.
-  // A doorbell that meets a full queue is refused even when the sequencer takes a command in
-  // the same cycle.
-  assign admin_push = write_commit && write_target == WrAdminDoorbell && wr_data_q[0];
-
-  amp_fifo #(
-      .Width($bits(admin_cmd_t)),
-      .Depth(AdminQueueDepth)
-  ) u_admin_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (admin_push),
-      .in_ready (admin_in_ready),
-      .in_data  (admin_fields_q),
-      .out_valid(adm_valid),
-      .out_ready(adm_ready),
-      .out_data (adm),
-      .count    (admin_level)
+  amp_csr_write #(
+      .AdminQueueDepth(AdminQueueDepth)
+  ) u_write (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_apply    (access_state == AccWriteApply),
+      .wr_addr        (wr_addr_q),
+      .wr_data        (wr_data_q),
+      .wr_strb        (wr_strb_q),
+      .write_error    (write_error),
+      .seq_cfg        (seq_cfg),
+      .session_wr     (session_wr),
+      .shadow_wr      (shadow_wr),
+      .counter_clear  (counter_clear),
+      .adm_valid      (adm_valid),
+      .adm_ready      (adm_ready),
+      .adm            (adm),
+      .instr_select   (instr_select),
+      .admin_fields   (admin_fields),
+      .admin_in_ready (admin_in_ready),
+      .admin_level    (admin_level),
+      .session_lane   (session_lane),
+      .session_index  (session_index),
+      .session_enable (session_enable),
+      .session_account(session_account)
   );
-
-  // LANE SESSION TABLE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      session_lane_q    <= '0;
-      session_index_q   <= '0;
-      session_enable_q  <= 1'b0;
-      session_account_q <= '0;
-    end else if (write_commit) begin
-      case (write_target)
-        WrSessionLane: session_lane_q <= lane_t'(wr_data_q);
-        WrSessionIndex: session_index_q <= session_t'(wr_data_q);
-        WrSessionData: begin
-          session_account_q <= wr_data_q[15:0];
-          session_enable_q  <= wr_data_q[16];
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      session_wr <= '0;
-    end else begin
-      session_wr.valid   <= write_commit && write_target == WrSessionDoorbell && wr_data_q[0];
-      session_wr.lane    <= session_lane_q;
-      session_wr.session <= session_index_q;
-      session_wr.enable  <= session_enable_q;
-      session_wr.account <= session_account_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // COUNTERS
@@ -485,8 +231,6 @@ module amp_csr
   logic [            63:0] wide_count  [     WideCounters];
   logic [    NumLanes-1:0] lane_pulse  [     LaneCounters];
   logic [            31:0] lane_count  [     LaneCounters] [NumLanes];
-
-  assign counter_clear = write_commit && write_target == WrCounterClear && wr_data_q[0];
 
   assign wide_pulse[WideEvent] = book_count.event_done;
   assign wide_pulse[WideFill] = book_count.fill;
@@ -539,6 +283,8 @@ module amp_csr
   logic [$clog2(WideCounters)-1:0] read_wide;
   word_t wide_low_word[WideSlots];
   word_t wide_high_word[WideSlots];
+  word_t wide_high_q[WideCounters];  // high words latched by a low-word read
+  word_t watermark_high_q[NumLanes];
 
   assign lane_region = rd_addr_q >= AddrLaneHealthBase &&
       rd_addr_q < AddrLaneHealthBase + addr_t'(16 * NumLanes);
@@ -605,35 +351,33 @@ module amp_csr
         AddrEgressStatus: read_value = word_t'({egress_md_level, 4'd0, egress_report_level});
         AddrWheelStatus: read_value = word_t'(wheel_status.count);
         AddrWheelHighWater: read_value = word_t'(wheel_status.high_water);
-        AddrHoldWindow: read_value = word_t'(hold_window_q);
-        AddrSkewBound: read_value = word_t'(skew_bound_q);
-        AddrLaneTimeout: read_value = word_t'(lane_timeout_q);
-        AddrCancelOnDisconnect: read_value = word_t'(cancel_on_disconnect_q);
-        AddrLaneEnable: read_value = word_t'(lane_enable_q);
-        AddrInstrSelect: read_value = word_t'(instr_select_q);
+        AddrHoldWindow: read_value = word_t'(seq_cfg.hold_window);
+        AddrSkewBound: read_value = word_t'(seq_cfg.skew_bound);
+        AddrLaneTimeout: read_value = word_t'(seq_cfg.lane_timeout);
+        AddrCancelOnDisconnect: read_value = word_t'(seq_cfg.cancel_on_disconnect);
+        AddrLaneEnable: read_value = word_t'(seq_cfg.lane_enable);
+        AddrInstrSelect: read_value = word_t'(instr_select);
         AddrCommitStatus: read_value = word_t'({last_commit_instrument, last_commit_status});
-        AddrShadowBase + addr_t'(4 * StateWord): read_value = word_t'(instr_state[instr_select_q]);
-        AddrAdminCommand: read_value = {admin_fields_q.tag, 12'd0, admin_fields_q.op};
+        AddrShadowBase + addr_t'(4 * StateWord): read_value = word_t'(instr_state[instr_select]);
+        AddrAdminCommand: read_value = {admin_fields.tag, 12'd0, admin_fields.op};
         AddrAdminTarget:
-        read_value = {
-          6'd0, admin_fields_q.session, 5'd0, admin_fields_q.lane, admin_fields_q.instrument
-        };
+        read_value = {6'd0, admin_fields.session, 5'd0, admin_fields.lane, admin_fields.instrument};
         AddrAdminArgument:
         read_value = {
           11'd0,
-          admin_fields_q.shift,
+          admin_fields.shift,
           7'd0,
-          admin_fields_q.cancel,
+          admin_fields.cancel,
           3'd0,
-          admin_fields_q.purge,
+          admin_fields.purge,
           2'd0,
-          admin_fields_q.state
+          admin_fields.state
         };
         AddrAdminDoorbell: read_value = '0;
         AddrAdminQueue: read_value = word_t'({!admin_in_ready, 8'(admin_level)});
-        AddrSessionLane: read_value = word_t'(session_lane_q);
-        AddrSessionIndex: read_value = word_t'(session_index_q);
-        AddrSessionData: read_value = word_t'({session_enable_q, session_account_q});
+        AddrSessionLane: read_value = word_t'(session_lane);
+        AddrSessionIndex: read_value = word_t'(session_index);
+        AddrSessionData: read_value = word_t'({session_enable, session_account});
         AddrSessionDoorbell: read_value = '0;
         AddrCounterClear: read_value = '0;
         default: read_error = 1'b1;
@@ -645,10 +389,10 @@ module amp_csr
   // The tables are read in the select cycle, together with every other register, so a commit
   // that writes the live entry in that cycle is not seen.
   assign shadow_rd_en         = access_state == AccReadSelect && read_from_shadow && !read_error;
-  assign shadow_rd_instrument = instr_select_q;
+  assign shadow_rd_instrument = instr_select;
   assign shadow_rd_field      = read_shadow_word;
   assign live_rd_en           = access_state == AccReadSelect && read_from_live && !read_error;
-  assign live_rd_instrument   = instr_select_q;
+  assign live_rd_instrument   = instr_select;
   assign live_rd_field        = read_live_word;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -47,7 +47,7 @@ test_for() {
     amp_price_ladder.sv | amp_ladder_*) echo ladder_random ;;
     amp_publisher_beats.sv) echo pub_backpressure ;;
     amp_publisher.sv | amp_publisher_merge.sv) echo pub_basic ;;
-    amp_csr.sv) echo csr_registers ;;
+    amp_csr.sv | amp_csr_write.sv) echo csr_registers ;;
     amp_csr_counters.sv) echo csr_counters ;;
     amp_lane_checker.sv) echo lane_random_1 ;;
     amp_lane_crc.sv) echo lane_crc_vectors ;;
