@@ -70,17 +70,7 @@ module amp_core_fill
     output logic      count_stp_cancel
 );
 
-  localparam int unsigned QueueDepth = 2;
   localparam int unsigned GoDelay = 6;  // stage 0 to stage 6
-
-  typedef struct packed {
-    level_t     level;
-    price_t     price;
-    level_ptr_t ptr;
-    agg_qty_t   agg;
-    order_rec_t rec;
-    order_qty_t qty;
-  } level_ctx_t;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -157,170 +147,46 @@ module amp_core_fill
   assign fill_band_low = start_q.band_low;
 
   // ---------------------------------------------------------------------------
-  // SEARCH CHAIN
+  // LOOKAHEAD
   // ---------------------------------------------------------------------------
-  // One search is in flight at a time, each from the level the last one
-  // found. A found level waits in a short queue for the fetch chain.
-  logic   [2:0] search_wait_q;  // responses due in 1, 2 and 3 cycles
-  logic         search_end_q;
-  logic         search_held_q;  // a found level still to be searched from
-  level_t       search_from_q;
-  level_t       found_level_q                                             [QueueDepth];
-  logic   [1:0] found_count_q;
-  logic   [1:0] found_after;
-  logic         found_push;
-  logic         found_pop;
-  logic         resp_crosses;
-  logic         lookahead_on;
+  logic       lookahead_on;
+  logic       head_rd_en;
+  logic       queue_valid;
+  logic       queue_pop;
+  logic       last_level;  // nothing more to take
+  level_ctx_t queue_head;
 
-  // a buy takes asks up to its limit, a sell takes bids down to its limit
-  assign resp_crosses = side_book ? (search_resp.level <= limit_level)
-                                  : (search_resp.level >= limit_level);
-  assign found_push = search_wait_q[0] && search_resp_valid && search_resp.found && resp_crosses;
-  assign found_after = found_count_q + 2'(found_push) - 2'(found_pop);
   assign lookahead_on = state_q == WALK_PRIMED || state_q == WALK_RUN;
 
-  always_comb begin
-    search_valid          = 1'b0;
-    search_req            = '0;
-    search_req.instrument = instrument;
-    search_req.side       = side_book;
-    search_req.from_level = start_level;
-    if (prime) begin
-      search_valid = 1'b1;
-    end else if (lookahead_on && found_push && found_after < 2'(QueueDepth)) begin
-      search_valid          = 1'b1;
-      search_req.from_level = search_resp.level;
-    end else if (lookahead_on && search_held_q && found_after < 2'(QueueDepth)) begin
-      search_valid          = 1'b1;
-      search_req.from_level = search_from_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      search_wait_q <= '0;
-      search_end_q  <= 1'b0;
-      search_held_q <= 1'b0;
-    end else if (flush) begin
-      search_wait_q <= '0;
-      search_end_q  <= 1'b0;
-      search_held_q <= 1'b0;
-    end else begin
-      search_wait_q <= {search_valid, search_wait_q[2:1]};
-      if (search_wait_q[0] && !found_push) begin
-        search_end_q <= 1'b1;
-      end
-      if (search_valid) begin
-        search_held_q <= 1'b0;
-      end else if (found_push) begin
-        search_held_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (found_push) begin
-      search_from_q <= search_resp.level;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      found_count_q <= '0;
-    end else if (flush) begin
-      found_count_q <= '0;
-    end else begin
-      found_count_q <= found_after;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (found_pop) begin
-      found_level_q[0] <= found_level_q[1];
-    end
-    if (found_push) begin
-      found_level_q[1'(found_count_q-2'(found_pop))] <= search_resp.level;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // FETCH CHAIN
-  // ---------------------------------------------------------------------------
-  // Pointer and aggregate read, two cycles later the read of the head order,
-  // one cycle later the level context is complete.
-  logic [2:0] fetch_valid_q;  // pointer read 1 and 2 cycles ago, head read 1 cycle ago
-  level_t fetch_level_q[3];
-  price_t fetch_offset_q;
-  price_t fetch_price_q;
-  level_ptr_t fetch_ptr_q;
-  agg_qty_t fetch_agg_q;
-  logic fetch_issue;
-  logic [1:0] queue_count_q;
-  level_ctx_t queue_q[QueueDepth];
-  logic queue_push;
-  logic queue_pop;
-  level_ctx_t queue_in;
-  logic [2:0] queue_committed;
-
-  assign queue_committed = 3'(queue_count_q) + 3'(fetch_valid_q[0]) + 3'(fetch_valid_q[1]) +
-                           3'(fetch_valid_q[2]);
-  assign fetch_issue = lookahead_on && !prime && phase == 2'd2 && found_count_q != '0 &&
-                       queue_committed < 3'(QueueDepth);
-  assign found_pop = fetch_issue;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_valid_q <= '0;
-    end else if (flush) begin
-      fetch_valid_q <= '0;
-    end else begin
-      fetch_valid_q <= {fetch_valid_q[1], fetch_valid_q[0], prime || fetch_issue};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fetch_level_q[0] <= prime ? start_level : found_level_q[0];
-    fetch_level_q[1] <= fetch_level_q[0];
-    fetch_level_q[2] <= fetch_level_q[1];
-    fetch_offset_q   <= price_t'(fetch_level_q[0]) * fill_tick;
-    fetch_price_q    <= fill_band_low + fetch_offset_q;
-    if (fetch_valid_q[1]) begin
-      fetch_ptr_q <= ptr_rdata;
-      fetch_agg_q <= agg_rdata;
-    end
-  end
-
-  always_comb begin
-    queue_in       = '0;
-    queue_in.level = fetch_level_q[2];
-    queue_in.price = fetch_price_q;
-    queue_in.ptr   = fetch_ptr_q;
-    queue_in.agg   = fetch_agg_q;
-    queue_in.rec   = rec_rdata;
-    queue_in.qty   = qty_rdata;
-  end
-
-  assign queue_push = fetch_valid_q[2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_count_q <= '0;
-    end else if (flush) begin
-      queue_count_q <= '0;
-    end else begin
-      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_pop) begin
-      queue_q[0] <= queue_q[1];
-    end
-    if (queue_push) begin
-      queue_q[1'(queue_count_q-2'(queue_pop))] <= queue_in;
-    end
-  end
+  amp_core_fill_lookahead u_lookahead (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lookahead_on     (lookahead_on),
+      .flush            (flush),
+      .prime            (prime),
+      .phase            (phase),
+      .side_book        (side_book),
+      .instrument       (instrument),
+      .start_level      (start_level),
+      .limit_level      (limit_level),
+      .fill_tick        (fill_tick),
+      .fill_band_low    (fill_band_low),
+      .level_rd_en      (level_rd_en),
+      .level_rd_addr    (level_rd_addr),
+      .ptr_rdata        (ptr_rdata),
+      .agg_rdata        (agg_rdata),
+      .search_valid     (search_valid),
+      .search_req       (search_req),
+      .search_resp_valid(search_resp_valid),
+      .search_resp      (search_resp),
+      .head_rd_en       (head_rd_en),
+      .rec_rdata        (rec_rdata),
+      .qty_rdata        (qty_rdata),
+      .queue_pop        (queue_pop),
+      .queue_valid      (queue_valid),
+      .queue_head       (queue_head),
+      .drained          (last_level)
+  );
 
   // ---------------------------------------------------------------------------
   // WALKER
@@ -359,7 +225,6 @@ module amp_core_fill
   logic room_ok;
   logic step_start;
   logic level_empty;
-  logic last_level;  // nothing more to take
   logic load_level;
   logic finish_now;
   logic prefetch;
@@ -370,8 +235,6 @@ module amp_core_fill
                                     free_room != '0 && occ_room != '0);
   assign step_start = state_q == WALK_RUN && phase == 2'd0 && loaded_q && room_ok;
   assign level_empty = rest_full_q && count_left_q == count_t'(1);
-  assign last_level     = search_end_q && search_wait_q == '0 && found_count_q == '0 &&
-                          fetch_valid_q == '0 && queue_count_q == '0;
   assign decide = phase == 2'd3 && (state_q == WALK_RUN || (state_q == WALK_PRIMED && go));
   assign prefetch = count_left_q > count_t'(1);
 
@@ -394,7 +257,7 @@ module amp_core_fill
       if (step_q && (leaves_q == '0 || stop_q)) begin
         finish_now = 1'b1;
       end else if (!loaded_q || go || (step_q && level_empty)) begin
-        if (queue_count_q != '0) begin
+        if (queue_valid) begin
           load_level = 1'b1;
         end else if (last_level) begin
           finish_now = 1'b1;
@@ -528,15 +391,15 @@ module amp_core_fill
   // current level and order
   always_ff @(posedge clk) begin
     if (load_level) begin
-      level_q          <= queue_q[0].level;
-      price_q          <= queue_q[0].price;
-      tail_q           <= queue_q[0].ptr.tail;
-      count_left_q     <= queue_q[0].ptr.count;
-      agg_left_q       <= queue_q[0].agg;
-      current_q        <= queue_q[0].ptr.head;
-      current_rec_q    <= queue_q[0].rec;
-      current_qty_q    <= queue_q[0].qty;
-      current_leaves_q <= queue_q[0].qty.qty - queue_q[0].qty.filled;
+      level_q          <= queue_head.level;
+      price_q          <= queue_head.price;
+      tail_q           <= queue_head.ptr.tail;
+      count_left_q     <= queue_head.ptr.count;
+      agg_left_q       <= queue_head.agg;
+      current_q        <= queue_head.ptr.head;
+      current_rec_q    <= queue_head.rec;
+      current_qty_q    <= queue_head.qty;
+      current_leaves_q <= queue_head.qty.qty - queue_head.qty.filled;
     end else if (decide && step_q) begin
       agg_left_q <= agg_left_q - AggQtyWidth'(fill_qty_q);
       if (rest_full_q) begin
@@ -575,12 +438,9 @@ module amp_core_fill
   assign removal      = step_q && phase == 2'd2 && rest_full_q && !dry_q;
 
   always_comb begin
-    level_rd_en   = prime || fetch_issue;
-    level_rd_addr = level_address(instrument, side_book, prime ? start_level : found_level_q[0]);
-
     order_rd_en   = 1'b0;
     order_rd_addr = '0;
-    if (fetch_valid_q[1]) begin
+    if (head_rd_en) begin
       order_rd_en   = 1'b1;
       order_rd_addr = ptr_rdata.head;
     end else if (step_q && phase == 2'd1 && prefetch) begin

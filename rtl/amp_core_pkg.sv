@@ -210,6 +210,16 @@ package amp_core_pkg;
     qty_t filled;
   } fill_result_t;
 
+  // level found by the fill loop's lookahead, with its head order
+  typedef struct packed {
+    level_t     level;
+    price_t     price;
+    level_ptr_t ptr;
+    agg_qty_t   agg;
+    order_rec_t rec;
+    order_qty_t qty;
+  } level_ctx_t;
+
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------

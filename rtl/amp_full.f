@@ -51,6 +51,7 @@ rtl/amp_core_issue.sv
 rtl/amp_core_stage_lookup.sv
 rtl/amp_core_stage_update.sv
 rtl/amp_core_stp.sv
+rtl/amp_core_fill_lookahead.sv
 rtl/amp_core_fill.sv
 rtl/amp_auction.sv
 rtl/amp_auction_side.sv

@@ -64,7 +64,7 @@ test_for() {
     amp_core_hc.sv) echo core_walk ;;
     amp_core_stp.sv) echo book_core_stp ;;
     amp_mrt.sv) echo book_core_mrt ;;
-    amp_core_fill.sv) echo book_core_fills ;;
+    amp_core_fill.sv | amp_core_fill_lookahead.sv) echo book_core_fills ;;
     amp_match_core.sv | amp_engine.sv | amp_core_*) echo book_core_random ;;
   esac
 }
