@@ -5,6 +5,7 @@ rtl/amp_core_pkg.sv
 rtl/amp_auction_pkg.sv
 rtl/amp_ram_pkg.sv
 rtl/amp_ladder_pkg.sv
+rtl/amp_csr_pkg.sv
 rtl/amp_ram_flops.sv
 rtl/amp_ram_tile_macro.sv
 rtl/amp_ram_array.sv
@@ -53,6 +54,7 @@ rtl/amp_core_update_items.sv
 rtl/amp_core_update_retire.sv
 rtl/amp_core_stage_update.sv
 rtl/amp_core_stp.sv
+rtl/amp_core_fill_lookahead.sv
 rtl/amp_core_fill.sv
 rtl/amp_auction.sv
 rtl/amp_auction_side.sv
@@ -75,6 +77,7 @@ rtl/amp_publisher_merge.sv
 rtl/amp_publisher.sv
 rtl/amp_publisher_sva.sv
 rtl/amp_csr_counters.sv
+rtl/amp_csr_write.sv
 rtl/amp_csr.sv
 rtl/amp_csr_sva.sv
 rtl/amp_top.sv

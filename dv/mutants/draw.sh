@@ -47,7 +47,7 @@ test_for() {
     amp_price_ladder.sv | amp_ladder_*) echo ladder_random ;;
     amp_publisher_beats.sv) echo pub_backpressure ;;
     amp_publisher.sv | amp_publisher_merge.sv) echo pub_basic ;;
-    amp_csr.sv) echo csr_registers ;;
+    amp_csr.sv | amp_csr_write.sv) echo csr_registers ;;
     amp_csr_counters.sv) echo csr_counters ;;
     amp_lane_checker.sv) echo lane_random_1 ;;
     amp_lane_crc.sv) echo lane_crc_vectors ;;
@@ -64,7 +64,7 @@ test_for() {
     amp_core_hc.sv) echo core_walk ;;
     amp_core_stp.sv) echo book_core_stp ;;
     amp_mrt.sv) echo book_core_mrt ;;
-    amp_core_fill.sv) echo book_core_fills ;;
+    amp_core_fill.sv | amp_core_fill_lookahead.sv) echo book_core_fills ;;
     amp_match_core.sv | amp_engine.sv | amp_core_*) echo book_core_random ;;
   esac
 }
