@@ -39,9 +39,8 @@ module amp_dir_hash
       partial_s0[chunk] = '0;
       for (int unsigned offset = 0; offset < ChunkBits; offset++) begin
         if (chunk * ChunkBits + offset < DirKeyWidth) begin
-          if (key_s0[chunk*ChunkBits+offset]) begin
-            partial_s0[chunk] = partial_s0[chunk] ^ Columns[chunk*ChunkBits+offset];
-          end
+          partial_s0[chunk] = partial_s0[chunk] ^
+              ({DirSetWidth{key_s0[chunk*ChunkBits+offset]}} & Columns[chunk*ChunkBits+offset]);
         end
       end
     end

@@ -89,12 +89,32 @@ module amp_order_directory_tb;
     end
   endfunction
 
+  // Bank hashes of the specification, MSB-first CRC over {3'b0, key}. The CRC is kept out of line
+  // with a bit count read at run time, because a copy unrolled at every call made the coverage
+  // build take many minutes.
+  int unsigned hash_word_bits;
+
+  initial begin
+    if (!$value$plusargs("hash_word_bits=%d", hash_word_bits)) hash_word_bits = 80;
+  end
+
+  function automatic dir_set_t crc_hash(input dir_key_t key, input logic [31:0] poly,
+                                        input int unsigned word_bits);
+    logic [31:0] crc = '0;
+    logic [79:0] word = {3'b000, key};
+    /* verilator no_inline_task */
+    for (int i = int'(word_bits) - 1; i >= 0; i--) begin
+      crc = (crc << 1) ^ (poly & {32{crc[31] ^ word[i]}});
+    end
+    return crc[DirSetWidth-1:0];
+  endfunction
+
   function automatic dir_set_t hash0(input dir_key_t key);
-    return dir_hash(key, DirHashPoly0);
+    return crc_hash(key, DirHashPoly0, hash_word_bits);
   endfunction
 
   function automatic dir_set_t hash1(input dir_key_t key);
-    return dir_hash(key, DirHashPoly1);
+    return crc_hash(key, DirHashPoly1, hash_word_bits);
   endfunction
 
   function automatic dir_set_t bank_hash(input dir_key_t key, input int bank);
@@ -370,10 +390,14 @@ module amp_order_directory_tb;
     return {hash0(key), hash1(key)};
   endfunction
 
+  // The loop bound is read at run time so that the coverage build does not unroll the
+  // elimination at each call, which made that build take many minutes.
   function automatic void build_null_space();
+    int unsigned coid_bits;
+    if (!$value$plusargs("coid_bits=%d", coid_bits)) coid_bits = CoidWidth;
     null_masks.delete();
     for (int b = 0; b < PairWidth; b++) pivot_used[b] = 1'b0;
-    for (int i = 0; i < CoidWidth; i++) begin
+    for (int i = 0; i < coid_bits; i++) begin
       set_pair_t vector = pair_of(dir_key_t'(1) << i);
       logic [63:0] mask = 64'd1 << i;
       for (int b = PairWidth - 1; b >= 0; b--) begin
