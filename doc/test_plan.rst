@@ -51,7 +51,7 @@ Areas
      - free list and session lists against queue models, occupancy and best
        prices against a model, level search, read-as-zero after reset
    * - match core and book
-     - ``book_*`` (54), ``core_*`` (4)
+     - ``book_*`` (69), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
@@ -60,8 +60,25 @@ Areas
        rate at the engine and at the match core input, self-trade prevention in
        every mode with each event's items also written out by hand, a book near
        32,768 orders turning over until 50 adds found both sets full, and
-       directory moves by crossing adds. The ``core_*`` tests drive deferred
-       cancels and the timer wheel with expected values written by hand.
+       directory moves by crossing adds; deferred cancels at and one nanosecond
+       before the dwell, across the stamp wrap and a full wheel turn, the
+       15-bucket alias, several buckets made due by one jump, drains made by time
+       events, handle reuse, WHEEL_FULL at 4,096 and CANCEL_PENDING; STP in every
+       mode against eligible and MRT-protected orders within and across levels,
+       in FOK and on crossing replaces, with the fill rate; mass cancels with
+       both walk choices, mixed levels in reject and defer mode, DR-6, DR-12 and
+       DR-14, session down, purge and lane down; the third-review cases
+       (``book_review_*``, each also under backpressure); DR-5, every uncross
+       price rule and the uncross time (``book_auction_*``). The ``core_*``
+       tests drive deferred cancels, walks, the cancel stream and 256 dwell
+       commits with expected values written by hand.
+   * - timer wheel and walker
+     - ``wheel_*`` (9), ``walk_*`` (12)
+     - the wheel against a queue model: random pushes and jumps of 1 to 20
+       buckets, the alias slot, fill and drain of 4,096 entries, backpressure,
+       reset in a drain; the walker's exact order streams for every walk kind
+       and scope against port models, the shorter-walk choice, empty walks,
+       backpressure, reset mid-walk, and its cycle costs
    * - call auction
      - ``auction_*`` (11)
      - the uncross level against a brute-force scan over narrow and full-width
@@ -74,34 +91,26 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (28)
+     - ``top_*`` (53)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument
-       words after commits, and the four measured targets
+       words after commits, the four measured targets, deferred cancels (late,
+       reused handle, dwell edge, wheel turn, jumps, time events, WHEEL_FULL,
+       BUCKET_SHIFT refused), STP in every mode, mass cancels, lane down,
+       session down and purge in mid-traffic, a call auction beside continuous
+       trading, every state transition with and without purge, reset during an
+       uncross, and random traffic with defer mode, STP, mass cancels and
+       auctions
    * - proofs
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes
    * - mutants
      - ``make mutants``
-     - 30 deliberate one-line faults, each caught by its named test
+     - 41 deliberate one-line faults, each caught by its named test
 
 Planned
 =======
 
-These cases wait for features that are not built yet, or for a fix.
-
-* A mass cancel of all instruments where one instrument has MRT off and
-  another reject mode with a long dwell, expecting the young order on the second
-  to stay (second review, case 6).
-* A mass cancel at a level mixing eligible and ineligible orders, and one after
-  a commit that raised the dwell (DR-6).
-* A deferred cancel whose order fills first, deferred cancels across a wheel
-  turn, and a mass cancel over an order with a pending deferred cancel (DR-14).
-* STP in each mode against an MRT-ineligible resting order, in the fill loop
-  and in the FOK check (DR-8).
-* A session with 32,767 orders on one instrument and one on another sending a
-  mass cancel for the second, against the stated walk bound (DR-12).
-* Proofs at one instrument, eight levels and sixteen orders that every handle is
-  on exactly one list, that a level's aggregate equals the sum of its orders and
-  that the book never stays crossed.
+No case of the requirements or of the review tables waits for a feature. The
+proofs' bounds are listed in the README's known issues.
