@@ -52,16 +52,20 @@ First review
      - STP cancels during an uncross leave the book crossed when it enters
        continuous trading.
      - serious
-     - The uncross repeats while the book crosses.
-     - ``auction_exec_dr5``, ``auction_exec_stp``, ``core_auction``
+     - The uncross repeats while the book crosses and the last pass changed
+       something; a book that stays crossed only by pairs that no rule may
+       cancel ends with BOOK_CROSSED and stays in call auction.
+     - ``auction_exec_dr5``, ``auction_exec_stp``, ``book_auction_dr5``,
+       ``top_auction_states``
    * - DR-6
      - A bitmap cleared under a short dwell lets a mass cancel skip the check after
        a commit raises the dwell; a bucket shift written mid-stream mis-slots
        deferred cancels.
      - serious
-     - Raising the dwell advances the instrument's MRT epoch, which makes every
-       level read as all ones; the bucket shift changes only by sequenced admin
-       command with the book and wheel empty.
+     - The level bitmap records only the buckets in which orders entered, and the
+       live dwell masks it when it is read, so a raised dwell needs no sweep; the
+       bucket shift changes only by sequenced admin command with the book and
+       wheel empty.
      - ``instr_commit``, ``book_dwell``, ``book_walks``, ``book_defer``,
        ``top_shift_wheel``
    * - DR-7
@@ -117,7 +121,7 @@ First review
      - With 1,024 ns buckets and a 1,536 ns dwell, a bit was cleared one bucket early
        and an order was cancelled at 1,025 ns old.
      - minor
-     - Bit k is cleared only when ``(k - 1) * bucket + 1 >= dwell``.
+     - Bit k counts as possibly young only while ``(k - 1) * bucket + 1 < dwell``.
      - ``book_core_mrt``, ``book_dwell``, and the bitmap assertion of the match core
    * - DR-16
      - The RAM budget was understated.
@@ -128,7 +132,7 @@ First review
      - The uncross scanned all 1,024 levels.
      - minor
      - Scan only from the best ask to the best bid.
-     - ``auction_scan_narrow``, ``auction_scan_wide``
+     - ``auction_scan_narrow``, ``auction_scan_wide``, ``book_auction_time``
    * - DR-18
      - A price-moving replace needed five occupancy RAM accesses.
      - minor
@@ -245,13 +249,22 @@ and worked from the requirements and the plan only.
      - The walking event holds the engine, and instrument control sees the book
        busy, until the walk's last cancel has left the stages.
      - ``book_review_admin_walk``
+   * - TR-6
+     - An uncross judged MRT at the admin command's timestamp, which time events
+       move, so its STP outcome depended on timing.
+     - serious
+     - An uncross judges MRT at the timestamp of the last message event before
+       the command.
+     - ``book_auction_dr5``, ``model_selftest``
    * - TR-7
      - After 256 commits that raise the dwell, the MRT epoch wraps to a level's
        stored epoch and a clear bitmap lets a mass cancel skip a young order.
      - serious
-     - Mass cancels check every order's entry time in the book stages, where the
-       comparison costs nothing, so a stale bitmap cannot cancel a young order.
-     - ``book_walks``, the cancel assertions of the match core
+     - The epoch is gone: the bitmap records entry buckets only, the live dwell
+       masks it at each read, and a mass cancel skips the per-order check only
+       where the masked bitmap is clear.
+     - ``core_dwell_cycle``, ``book_walks``, the bitmap assertion of the match
+       core
    * - TR-8
      - Cancels by handle on one instrument cannot run at one per issue slot.
      - minor
