@@ -41,6 +41,7 @@ rtl/amp_core_queues.sv
 rtl/amp_match_core.sv
 rtl/amp_match_core_sva.sv
 rtl/amp_engine.sv
+-f dv/formal/book_sva.f
 +incdir+dv/core
 dv/core/amp_core_model.sv
 dv/core/amp_engine_tb.sv

@@ -1,5 +1,6 @@
 +incdir+dv/top
 -f rtl/amp_full.f
+-f dv/formal/book_sva.f
 dv/model/amp_ref_model.sv
 dv/top/amp_tb_pkg.sv
 dv/top/amp_top_if.sv

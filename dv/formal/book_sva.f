@@ -1,0 +1,2 @@
+dv/formal/amp_book_mrt_check.sv
+dv/formal/amp_book_sva.sv
