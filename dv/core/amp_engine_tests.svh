@@ -264,9 +264,11 @@ endtask
 task automatic test_random();
   int n_events;
   int instruments;
+  int dwell;
   instruments = NumInstruments < 3 ? NumInstruments : 3;
   if (!$value$plusargs("events=%d", n_events)) n_events = 3000;
-  setup_books(instruments);
+  if (!$value$plusargs("dwell=%d", dwell)) dwell = 0;
+  setup_books(instruments, dwell, dwell == 0 ? MRT_OFF : MRT_REJECT);
   random_traffic(n_events, instruments);
   sweep_books(instruments, last_ts + 10);
   $display("random: %0d events, %0d fills", n_events, model.fills);
