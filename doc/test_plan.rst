@@ -47,11 +47,12 @@ Areas
      - free list and session lists against queue models, occupancy and best
        prices against a model, level search, read-as-zero after reset
    * - match core and book
-     - ``core_*`` (15), ``book_*`` (23)
+     - ``core_*`` (15), ``book_*`` (26)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, random
-       traffic with backpressure, throughput and fill rate
+       traffic with backpressure and with MRT in reject mode, throughput and
+       fill rate
    * - publisher and registers
      - ``pub_*``, ``csr_*`` (8)
      - byte layouts of both streams, the reject merge between events, numbering,
@@ -64,10 +65,123 @@ Areas
        initialization, and the four measured targets
    * - proofs
      - ``make formal``
-     - sequencer release order and dead-lane exclusion at two lanes
+     - sequencer release order and dead-lane exclusion at two lanes, the book
+       invariants and the minimum resting time at one instrument, eight levels
+       and sixteen orders (see Proofs)
    * - mutants
      - ``make mutants``
      - 30 deliberate one-line faults, each caught by its named test
+
+Proofs
+======
+
+The proofs run in SymbiYosys at the proof size of the specification, and
+``make formal`` fails unless every task passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - proof
+     - what it shows
+     - engine and bound
+   * - ``seq_dead``
+     - a dead lane never holds back a release
+     - ``abc pdr``, unbounded
+   * - ``seq_order``
+     - release order, nothing lost or duplicated, with and without lane
+       timeouts
+     - ``abc bmc3``, depth 15
+   * - ``book``, task ``empty``
+     - the book properties below, from an empty book
+     - ``abc bmc3``, depth 44
+   * - ``book``, task ``seeded``
+     - the book properties below, from a book of six resting orders
+     - ``abc bmc3``, depth 33
+
+Book proofs
+-----------
+
+The book harness drives the engine with legal sequenced events. A script
+commits instrument 0 with levels 0 to 7 at tick and lot 1, a largest quantity
+of 6, MRT in reject mode with a dwell of 2 ns and STP off, makes it continuous
+and opens session 0 of both lanes. The seeded task then rests bids at levels 1
+and 2 and asks at levels 4 and 5, with two orders at levels 2 and 4. From there
+the solver chooses every event: a new order of any type, a cancel, a replace
+or a mass cancel, on either lane, in session 0 or the closed session 1, with a
+client order ID of 0 to 3, a price of -16 to 15, a quantity of 0 to 7 and a
+timestamp 0 to 3 ns after the previous one. Timestamps start 2 ns below 2^32,
+so the age test borrows between the halves of its subtraction. An event is
+offered as soon as instrument control has handed the previous one on, and the
+egress never stalls. The script depends on no free choice, so it is simulated
+and the solver starts from its end.
+
+The book is settled when no book event is in the stages, the fill loop is idle
+and no occupancy change is still on its way to the best prices. The book
+properties are checked in every settled cycle in which something they read
+may have changed, that is when the book has just settled or a book RAM or the
+free list changed in the cycle before. The handle and the level under check
+are free in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - property
+     - meaning
+   * - ``handle_on_one_list``
+     - a handle is exactly once on the level list its record names, in the free
+       queue, the stack, a stack read, the prefetch queue, or above the
+       high-water counter
+   * - ``level_list_linked``
+     - an occupied level's list runs from its head over count next links to its
+       tail with matching previous links, and every order on it names the level
+   * - ``level_aggregate_sum``
+     - an occupied level's aggregate is the sum of its orders' open quantities
+   * - ``level_open_positive``
+     - every order on a level list has open quantity
+   * - ``book_uncrossed``
+     - when both best prices are valid, the best bid level is below the best
+       ask level
+   * - ``best_from_occupancy``
+     - the best prices are the highest occupied bid and the lowest occupied ask
+   * - ``removal_after_dwell``
+     - no order leaves the book younger than its dwell, except by a fill, a
+       disconnect or a purge
+   * - ``cancel_names_removal``
+     - every ACK_CANCEL, and every CANCELLED with a reason that only a resting
+       order can have, names an order that left the book in its event
+   * - ``removal_queue_room``
+     - the MRT check never loses a removal
+
+Since ``level_list_linked`` makes every order on a list name that list, a
+handle cannot be on any other list than the one its record names, and the
+first two properties together give one place per handle.
+
+The MRT check watches orders leave the book rather than the cancel path. An
+order leaves when the match core returns its handle. Its key and entry
+timestamp are taken from its record, and the dwell and MRT mode from its
+instrument's live settings. The event's report that names the order then
+decides. An ACK_CANCEL or CANCELLED report must come at least the dwell after
+the entry, unless its reason is DISCONNECT or PURGE, and a FILL report that
+leaves nothing open ends the wait. Deferred, mass and STP cancels will
+therefore fall under the same property when they are built.
+
+The bounds were chosen to keep both tasks within about six minutes on two
+cores. Simulating the harness shows what they cover. From the empty book, any
+two events are checked, except a FOK order as the second event that takes the
+first order. On the seeded book, one event is checked unless it takes three
+resting orders or is a FOK order that reaches the book. Those cases, longer
+sequences, egress backpressure and several instruments rest on simulation.
+
+The same properties are checked in every simulation of the engine by the bound
+checker ``amp_book_sva``, which the engine, book and top-level file lists
+include. It follows the book RAMs through their write ports, walks a level again
+at the first settled cycle after anything that could change its list, and
+counts the places of every handle that moved, so it works at every size. The
+tests ``book_checks_small``, ``book_checks_small_mrt`` and ``book_checks_mrt``
+run random traffic through the engine testbench at the proof size and at full
+size, the last two with MRT in reject mode and a dwell of 3 ns.
 
 Planned
 =======
@@ -89,6 +203,3 @@ These cases wait for features that are not built yet, or for a fix.
   mass cancel for the second, against the stated walk bound (DR-12).
 * A book held near 32,768 orders that keeps turning over, counting
   DIRECTORY_FULL rejects (second review, case 5).
-* Proofs at one instrument, eight levels and sixteen orders that every handle is
-  on exactly one list, that a level's aggregate equals the sum of its orders and
-  that the book never stays crossed.
