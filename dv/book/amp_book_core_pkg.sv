@@ -390,7 +390,9 @@ package amp_book_core_pkg;
 
     task test_crossing_random();
       int instruments = NumInstruments < 3 ? NumInstruments : 3;
-      setup_books(instruments);
+      int unsigned dwell;
+      if (!$value$plusargs("dwell=%d", dwell)) dwell = 0;
+      setup_books(instruments, dwell, dwell == 0 ? MRT_OFF : MRT_REJECT);
       crossing_traffic(random_events, instruments);
       sweep_books(instruments, now_ts + 10);
       check_state("crossing traffic");

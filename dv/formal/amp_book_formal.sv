@@ -285,6 +285,9 @@ module amp_book_formal
   logic                          out_valid;
   book_out_t                     out;
   logic           [        31:0] shadow_rd_data;
+  logic           [        31:0] live_rd_data;
+  logic                          dir_relocated;
+  wheel_status_t                 wheel_status;
   commit_status_e                last_commit_status;
   instr_t                        last_commit_instrument;
   bucket_shift_t                 bucket_shift;
@@ -307,20 +310,26 @@ module amp_book_formal
       .shadow_rd_instrument  ('0),
       .shadow_rd_field       ('0),
       .shadow_rd_data        (shadow_rd_data),
+      .live_rd_en            (1'b0),
+      .live_rd_instrument    ('0),
+      .live_rd_field         ('0),
+      .live_rd_data          (live_rd_data),
       .last_commit_status    (last_commit_status),
       .last_commit_instrument(last_commit_instrument),
       .bucket_shift          (bucket_shift),
       .instr_state           (instr_state),
       .count                 (count),
       .cam_used              (cam_used),
+      .dir_relocated         (dir_relocated),
       .live_orders           (live_orders),
-      .sweep_done            (sweep_done)
+      .sweep_done            (sweep_done),
+      .wheel_status          (wheel_status)
   );
 
   logic unused_ok;
 
-  assign unused_ok = ^{shadow_rd_data, last_commit_status, last_commit_instrument, bucket_shift,
-                       instr_state[0], count, cam_used, live_orders};
+  assign unused_ok = ^{out_valid, out, shadow_rd_data, live_rd_data, last_commit_status, last_commit_instrument,
+                       bucket_shift, count, cam_used, dir_relocated, live_orders, wheel_status};
 
   // ---------------------------------------------------------------------------
   // BOOK STATE
@@ -398,40 +407,54 @@ module amp_book_formal
   // ---------------------------------------------------------------------------
   // REMOVALS
   // ---------------------------------------------------------------------------
-  // An order leaves the book when the match core returns its handle, which
-  // the update stages and the fill loop never do in one cycle. Either works
-  // for the event in stage 6.
+  // An order leaves the book when the match core returns its handle. The
+  // update stages act for the event in stage 6, the fill loop for the event
+  // it serves there, and the uncross for its state command. The script sends
+  // no message before its state command, so an uncross judges age at time 0,
+  // and reject mode defers no cancel, so every removal keeps the live dwell.
   logic                       removal_valid;
+  logic                       removal_judged;
   handle_t                    removal_handle;
+  seq_t                       removal_seq;
   order_rec_t                 removal_record;
   amp_instr_pkg::instr_live_t removal_live;
+  logic                       item_valid;
   logic                       dwell_ok;
+  logic                       cancel_ok;
   logic                       removal_ok;
   logic                       removal_room;
 
   assign removal_valid = u_engine.u_match_core.update_free_push ||
-      u_engine.u_match_core.fill_free_push;
+      u_engine.u_match_core.loop_free_push;
+  assign removal_judged = !u_engine.u_match_core.update_free_push &&
+      u_engine.u_match_core.uncross_busy;
   assign removal_handle = u_engine.u_match_core.update_free_push ?
-      u_engine.u_match_core.update_free_handle : u_engine.u_match_core.fill_free_handle;
+      u_engine.u_match_core.update_free_handle : u_engine.u_match_core.loop_free_handle;
+  assign removal_seq = removal_judged ? u_engine.u_match_core.uncross_vev.ev.seq :
+      u_engine.u_match_core.u_update.event_q[0].vev.ev.seq;
   assign removal_record = records[removal_handle];
   assign removal_live = u_engine.u_instrument_ctrl.u_table.live_q[removal_record.instrument];
+  assign item_valid = u_engine.u_match_core.u_report.push &&
+      u_engine.u_match_core.u_report.push_ready;
 
   amp_book_mrt_check #(
       .Depth(4)
   ) u_mrt_check (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .removal_valid (removal_valid),
-      .removal_seq   (u_engine.u_match_core.u_update.event_q[0].vev.ev.seq),
-      .removal_record(removal_record),
-      .removal_dwell (removal_live.cfg.dwell),
-      .removal_mode  (removal_live.cfg.mrt_mode),
-      .out_valid     (out_valid),
-      .out_ready     (1'b1),
-      .out           (out),
-      .dwell_ok      (dwell_ok),
-      .removal_ok    (removal_ok),
-      .room_ok       (removal_room)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .removal_valid    (removal_valid),
+      .removal_seq      (removal_seq),
+      .removal_record   (removal_record),
+      .removal_dwell    (removal_live.cfg.dwell),
+      .removal_mode     (removal_live.cfg.mrt_mode),
+      .removal_judged   (removal_judged),
+      .removal_judged_ts('0),
+      .item_valid       (item_valid),
+      .item             (u_engine.u_match_core.u_report.push_item),
+      .dwell_ok         (dwell_ok),
+      .cancel_ok        (cancel_ok),
+      .removal_ok       (removal_ok),
+      .room_ok          (removal_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -466,8 +489,8 @@ module amp_book_formal
   free_view_t free_view_q;
 
   assign settled = u_engine.u_match_core.stage_book == '0 &&
-      !u_engine.u_match_core.fill_active && u_engine.u_match_core.u_queues.occ_count == '0 &&
-      u_engine.u_match_core.occ_pending == '0;
+      !u_engine.u_match_core.fill_active && !u_engine.u_match_core.uncross_busy &&
+      u_engine.u_match_core.u_queues.occ_count == '0 && u_engine.u_match_core.occ_pending == '0;
 
   assign book_write = (u_engine.core_store_rec_en && u_engine.core_store_rec_we) ||
       (u_engine.core_store_qty_en && u_engine.core_store_qty_we) ||
@@ -518,6 +541,9 @@ module amp_book_formal
   assert property (@(posedge clk) !open || dwell_ok);
 
   cancel_names_removal :
+  assert property (@(posedge clk) !open || cancel_ok);
+
+  removal_reported :
   assert property (@(posedge clk) !open || removal_ok);
 
   removal_queue_room :

@@ -17,6 +17,7 @@ module amp_book_sva
     // book activity
     input logic [    BookStages-1:0] stage_book,
     input logic                      fill_active,
+    input logic                      uncross_busy,
     input logic [               3:0] occ_count,
     input logic [NumInstruments-1:0] occ_pending,
 
@@ -70,18 +71,24 @@ module amp_book_sva
     input logic    [              2:0]                  return_read_pointer,
     input logic    [              3:0]                  return_count,
 
-    // handles returned by the match core
-    input logic        update_free_push,
-    input handle_t     update_free_handle,
-    input logic        fill_free_push,
-    input handle_t     fill_free_handle,
-    input seq_t        decision_seq,
-    input instr_live_t live              [TableDepth],
+    // handles returned by the update stages, the fill loop and the uncross
+    input logic           update_free_push,
+    input handle_t        update_free_handle,
+    input logic           loop_free_push,
+    input handle_t        loop_free_handle,
+    input seq_t           decision_seq,
+    input seq_t           uncross_seq,
+    input logic           defer_push,
+    input wheel_entry_t   defer_entry,
+    input instr_live_t    live              [    TableDepth],
+    input trading_state_e instr_state       [NumInstruments],
 
-    // book output
-    input logic      out_valid,
-    input logic      out_ready,
-    input book_out_t out
+    // events in, items into the output queue
+    input logic      ev_valid,
+    input logic      ev_ready,
+    input event_t    ev,
+    input logic      item_valid,
+    input book_out_t item
 );
 
   // ---------------------------------------------------------------------------
@@ -133,7 +140,8 @@ module amp_book_sva
   logic                       best_ok_q;
   string                      failure_q;
 
-  assign settled = stage_book == '0 && !fill_active && occ_count == '0 && occ_pending == '0;
+  assign settled = stage_book == '0 && !fill_active && !uncross_busy && occ_count == '0 &&
+      occ_pending == '0;
 
   function automatic instr_t instrument_of(level_addr_t address);
     return instr_t'(address >> (LevelWidth + 1));
@@ -361,8 +369,8 @@ module amp_book_sva
         end
         foreach (dirty_instr[instrument]) check_best(instrument);
         for (int i = 0; i < NumInstruments; i++) begin
-          if (best_bid[i].valid && best_ask[i].valid && best_bid[i].level >= best_ask[i].level)
-          begin
+          if (instr_state[i] == TS_CONTINUOUS && best_bid[i].valid && best_ask[i].valid &&
+              best_bid[i].level >= best_ask[i].level) begin
             uncrossed_ok_q = 1'b0;
             failure_q = $sformatf(
                 "instrument %0d crossed, bid level %0d ask level %0d",
@@ -453,33 +461,93 @@ module amp_book_sva
   // ---------------------------------------------------------------------------
   // MINIMUM RESTING TIME
   // ---------------------------------------------------------------------------
+  // A deferred cancel keeps the dwell of the cycle it entered the wheel, and
+  // an uncross judges age at the last message event before its command.
+  typedef struct packed {
+    seq_t    seq;
+    handle_t handle;
+  } deferral_t;
+
   logic        removal_valid;
   handle_t     removal_handle;
+  seq_t        removal_seq;
   instr_live_t removal_live;
+  logic        removal_deferred;
+  dwell_t      removal_dwell;
+  mrt_mode_e   removal_mode;
+  logic        removal_judged;
+  ts_t         removal_judged_ts;
+  dwell_t      deferred_dwell    [deferral_t];
+  ts_t         message_ts;
+  ts_t         state_message_ts  [     seq_t];
   logic        dwell_ok;
+  logic        cancel_ok;
   logic        removal_ok;
   logic        removal_room;
 
-  assign removal_valid  = update_free_push || fill_free_push;
-  assign removal_handle = update_free_push ? update_free_handle : fill_free_handle;
-  assign removal_live   = live[records[removal_handle].instrument];
+  assign removal_valid = update_free_push || loop_free_push;
+  assign removal_handle = update_free_push ? update_free_handle : loop_free_handle;
+  assign removal_judged = !update_free_push && uncross_busy;
+  assign removal_seq = removal_judged ? uncross_seq : decision_seq;
+  assign removal_live = live[records[removal_handle].instrument];
+  assign removal_deferred = deferred_dwell.exists(
+      deferral_t'{seq: removal_seq, handle: removal_handle}
+  );
+
+  always_comb begin
+    removal_dwell     = removal_live.cfg.dwell;
+    removal_mode      = removal_live.cfg.mrt_mode;
+    removal_judged_ts = '0;
+    if (removal_deferred) begin
+      removal_dwell = deferred_dwell[deferral_t'{seq:removal_seq, handle:removal_handle}];
+      removal_mode  = MRT_DEFER;
+    end
+    if (removal_judged && state_message_ts.exists(removal_seq)) begin
+      removal_judged_ts = state_message_ts[removal_seq];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deferred_dwell.delete();
+      state_message_ts.delete();
+      message_ts = '0;
+    end else begin
+      if (defer_push) begin
+        deferred_dwell[deferral_t
+'{seq:defer_entry.cancel_seq, handle:defer_entry.handle}
+        ] = live[defer_entry.instrument].cfg.dwell;
+      end
+      if (removal_valid && removal_deferred) begin
+        deferred_dwell.delete(deferral_t'{seq: removal_seq, handle: removal_handle});
+      end
+      if (ev_valid && ev_ready && ev.kind == EV_MESSAGE) begin
+        message_ts = ev.ts;
+      end
+      if (ev_valid && ev_ready && ev.kind == EV_ADMIN && ev.admin.op == ADM_STATE) begin
+        state_message_ts[ev.seq] = message_ts;
+      end
+    end
+  end
 
   amp_book_mrt_check #(
       .Depth(64)
   ) u_mrt_check (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .removal_valid (removal_valid),
-      .removal_seq   (decision_seq),
-      .removal_record(records[removal_handle]),
-      .removal_dwell (removal_live.cfg.dwell),
-      .removal_mode  (removal_live.cfg.mrt_mode),
-      .out_valid     (out_valid),
-      .out_ready     (out_ready),
-      .out           (out),
-      .dwell_ok      (dwell_ok),
-      .removal_ok    (removal_ok),
-      .room_ok       (removal_room)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .removal_valid    (removal_valid),
+      .removal_seq      (removal_seq),
+      .removal_record   (records[removal_handle]),
+      .removal_dwell    (removal_dwell),
+      .removal_mode     (removal_mode),
+      .removal_judged   (removal_judged),
+      .removal_judged_ts(removal_judged_ts),
+      .item_valid       (item_valid),
+      .item             (item),
+      .dwell_ok         (dwell_ok),
+      .cancel_ok        (cancel_ok),
+      .removal_ok       (removal_ok),
+      .room_ok          (removal_room)
   );
 
   assert property (@(posedge clk) disable iff (!rst_n) dwell_ok)
@@ -487,36 +555,39 @@ module amp_book_sva
     $error(
         "%m: order %0h of lane %0d left the book before its dwell, event %0d at %0d ns",
         $sampled(
-            out.report.coid
+            item.report.coid
         ),
         $sampled(
-            out.report.lane
+            item.report.lane
         ),
         $sampled(
-            out.report.event_seq
+            item.report.event_seq
         ),
         $sampled(
-            out.report.ts
+            item.report.ts
+        )
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_ok)
+  else
+    $error(
+        "%m: a cancel of a resting order in event %0d names no order that left the book",
+        $sampled(
+            u_mrt_check.last_seq_q
         )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n) removal_ok)
   else
     $error(
-        "%m: cancel of order %0h of lane %0d in event %0d names no order that left the book",
+        "%m: an order left the book in event %0d without a report naming it",
         $sampled(
-            out.report.coid
-        ),
-        $sampled(
-            out.report.lane
-        ),
-        $sampled(
-            out.report.event_seq
+            u_mrt_check.last_seq_q
         )
     );
 
   assert property (@(posedge clk) disable iff (!rst_n) removal_room)
-  else $error("%m: more than 64 removals wait for their reports");
+  else $error("%m: more than 64 removals or reports wait for their partner");
 
 endmodule
 
@@ -525,6 +596,7 @@ bind amp_engine amp_book_sva u_amp_book_sva (
     .rst_n                (rst_n),
     .stage_book           (u_match_core.stage_book),
     .fill_active          (u_match_core.fill_active),
+    .uncross_busy         (u_match_core.uncross_busy),
     .occ_count            (u_match_core.u_queues.occ_count),
     .occ_pending          (u_match_core.occ_pending),
     .rec_en               (core_store_rec_en),
@@ -573,12 +645,18 @@ bind amp_engine amp_book_sva u_amp_book_sva (
     .return_count         (u_match_core.u_queues.u_free_queue.count_q),
     .update_free_push     (u_match_core.update_free_push),
     .update_free_handle   (u_match_core.update_free_handle),
-    .fill_free_push       (u_match_core.fill_free_push),
-    .fill_free_handle     (u_match_core.fill_free_handle),
+    .loop_free_push       (u_match_core.loop_free_push),
+    .loop_free_handle     (u_match_core.loop_free_handle),
     .decision_seq         (u_match_core.u_update.event_q[0].vev.ev.seq),
+    .uncross_seq          (u_match_core.uncross_vev.ev.seq),
+    .defer_push           (u_match_core.push_valid),
+    .defer_entry          (u_match_core.push_entry),
     .live                 (u_instrument_ctrl.u_table.live_q),
-    .out_valid            (out_valid),
-    .out_ready            (out_ready),
-    .out                  (out)
+    .instr_state          (instr_state),
+    .ev_valid             (ev_valid),
+    .ev_ready             (ev_ready),
+    .ev                   (ev),
+    .item_valid           (u_match_core.u_report.push && u_match_core.u_report.push_ready),
+    .item                 (u_match_core.u_report.push_item)
 );
 `endif

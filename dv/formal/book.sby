@@ -26,15 +26,15 @@ vcd_sim on
 abc bmc3
 
 [script]
-empty: read_slang -D SYNTHESIS -D BOOK_SEED=0 -D BOOK_FREE_START=158 -f dv/formal/book_formal.f --top amp_book_formal
-seeded: read_slang -D SYNTHESIS -D BOOK_SEED=1 -D BOOK_FREE_START=228 -f dv/formal/book_formal.f --top amp_book_formal
+empty: read_slang -D SYNTHESIS -D BOOK_SEED=0 -D BOOK_FREE_START=148 -f dv/formal/book_formal.f --top amp_book_formal
+seeded: read_slang -D SYNTHESIS -D BOOK_SEED=1 -D BOOK_FREE_START=225 -f dv/formal/book_formal.f --top amp_book_formal
 prep -top amp_book_formal
 memory_map
 opt -fast
 async2sync
 chformal -lower
-empty: sim -clock clk -n 158 -w amp_book_formal
-seeded: sim -clock clk -n 228 -w amp_book_formal
+empty: sim -clock clk -n 148 -w amp_book_formal
+seeded: sim -clock clk -n 225 -w amp_book_formal
 opt -fast
 
 [files]
