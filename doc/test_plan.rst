@@ -51,17 +51,18 @@ Areas
      - free list and session lists against queue models, occupancy and best
        prices against a model, level search, read-as-zero after reset
    * - match core and book
-     - ``book_*`` (54), ``core_*`` (4)
+     - ``book_*`` (57), ``core_*`` (4)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
        order at every gap behind a cancel or replace, crossing random traffic
-       with backpressure at full and at proof size, throughput, latency and fill
-       rate at the engine and at the match core input, self-trade prevention in
-       every mode with each event's items also written out by hand, a book near
-       32,768 orders turning over until 50 adds found both sets full, and
-       directory moves by crossing adds. The ``core_*`` tests drive deferred
-       cancels and the timer wheel with expected values written by hand.
+       with backpressure at full and at proof size, also with MRT in reject
+       mode, throughput, latency and fill rate at the engine and at the match
+       core input, self-trade prevention in every mode with each event's items
+       also written out by hand, a book near 32,768 orders turning over until
+       50 adds found both sets full, and directory moves by crossing adds. The
+       ``core_*`` tests drive deferred cancels and the timer wheel with
+       expected values written by hand.
    * - call auction
      - ``auction_*`` (11)
      - the uncross level against a brute-force scan over narrow and full-width
@@ -110,10 +111,10 @@ The proofs run in SymbiYosys at the proof size of the specification, and
      - ``abc bmc3``, depth 15
    * - ``book``, task ``empty``
      - the book properties below, from an empty book
-     - ``abc bmc3``, depth 44
+     - ``abc bmc3``, depth 43
    * - ``book``, task ``seeded``
      - the book properties below, from a book of six resting orders
-     - ``abc bmc3``, depth 33
+     - ``abc bmc3``, depth 35
 
 Book proofs
 -----------
@@ -132,8 +133,8 @@ offered as soon as instrument control has handed the previous one on, and the
 egress never stalls. The script depends on no free choice, so it is simulated
 and the solver starts from its end.
 
-The book is settled when no book event is in the stages, the fill loop is idle
-and no occupancy change is still on its way to the best prices. The book
+The book is settled when no book event is in the stages, the fill loop and the
+uncross are idle and no occupancy change is still on its way to the best prices. The book
 properties are checked in every settled cycle in which something they read
 may have changed, that is when the book has just settled or a book RAM or the
 free list changed in the cycle before. The handle and the level under check
@@ -157,8 +158,8 @@ are free in every cycle.
    * - ``level_open_positive``
      - every order on a level list has open quantity
    * - ``book_uncrossed``
-     - when both best prices are valid, the best bid level is below the best
-       ask level
+     - in continuous trading, when both best prices are valid, the best bid
+       level is below the best ask level
    * - ``best_from_occupancy``
      - the best prices are the highest occupied bid and the lowest occupied ask
    * - ``removal_after_dwell``
@@ -167,37 +168,58 @@ are free in every cycle.
    * - ``cancel_names_removal``
      - every ACK_CANCEL, and every CANCELLED with a reason that only a resting
        order can have, names an order that left the book in its event
+   * - ``removal_reported``
+     - every order that leaves the book is named by a report of its event
    * - ``removal_queue_room``
-     - the MRT check never loses a removal
+     - the MRT check never loses a removal or a report for want of room
 
 Since ``level_list_linked`` makes every order on a list name that list, a
 handle cannot be on any other list than the one its record names, and the
 first two properties together give one place per handle.
 
-The MRT check watches orders leave the book rather than the cancel path. An
-order leaves when the match core returns its handle. Its key and entry
-timestamp are taken from its record, and the dwell and MRT mode from its
-instrument's live settings. The event's report that names the order then
-decides. An ACK_CANCEL or CANCELLED report must come at least the dwell after
-the entry, unless its reason is DISCONNECT or PURGE, and a FILL report that
-leaves nothing open ends the wait. Deferred, mass and STP cancels will
-therefore fall under the same property when they are built.
+The MRT check watches orders leave the book rather than the cancel paths. An
+order leaves when the match core returns its handle, which the update stages
+do for cancels, cancels by handle and replaces, the fill loop for filled and
+STP-cancelled resting orders, and the uncross for its fills and STP cancels.
+Its key and entry timestamp are taken from its record. Each removal is paired
+with the report of its event that names it (a cancel, a CANCELLED of any
+reason, or a FILL that leaves nothing open), in whichever order the two reach
+the output queue. Both must meet before the queue moves on to another event.
+A cancel report must come at least the dwell after the entry, with these
+rules:
 
-The bounds were chosen to keep both tasks within about six minutes on two
-cores. Simulating the harness shows what they cover. From the empty book, any
-two events are checked, except a FOK order as the second event that takes the
-first order. On the seeded book, one event is checked unless it takes three
-resting orders or is a FOK order that reaches the book. Those cases, longer
-sequences, egress backpressure and several instruments rest on simulation.
+* DISCONNECT and PURGE cancels are exempt, and so is an STP cancel of an order
+  that a replace moved in the same event, since the replace passed its own
+  MRT check.
+* A DEFERRED cancel is held to the dwell that was live when the cancel entered
+  the timer wheel, not to a dwell committed later, and its report time is the
+  start of its due bucket.
+* An uncross measures age at the last message event before its STATE command.
+* Every other cancel, mass cancels and STP cancels included, is held to the
+  instrument's live dwell at its event.
+
+Simulating the harness shows what the bounds cover. From the empty book, the
+first event of any kind is checked, and a second event when it is a cancel, a
+replace, a new order that rests or is rejected, or a limit, IOC or market order
+that takes the first order. On the seeded book, one event is checked unless it
+takes three resting orders, is a FOK order that reaches the book or is a mass
+cancel that cancels. Each further frame costs more than the one before, and the
+bounds keep both tasks within about ten minutes on two cores.
+
+The proofs do not cover defer mode, STP, the call auction, disconnects and
+purges, since the harness runs MRT in reject mode with STP off and sends no
+admin command after its script. Longer sequences, egress backpressure and
+several instruments are not covered either. All of these rest on simulation
+with the bound checker.
 
 The same properties are checked in every simulation of the engine by the bound
-checker ``amp_book_sva``, which the engine, book and top-level file lists
-include. It follows the book RAMs through their write ports, walks a level again
-at the first settled cycle after anything that could change its list, and
-counts the places of every handle that moved, so it works at every size. The
-tests ``book_checks_small``, ``book_checks_small_mrt`` and ``book_checks_mrt``
-run random traffic through the engine testbench at the proof size and at full
-size, the last two with MRT in reject mode and a dwell of 3 ns.
+checker ``amp_book_sva``, which the book and top-level file lists include. It
+follows the book RAMs through their write ports, walks a level again at the
+first settled cycle after anything that could change its list, and counts the
+places of every handle that moved, so it works at every size. The tests
+``book_checks_small``, ``book_checks_small_mrt`` and ``book_checks_mrt`` run
+crossing random traffic through the book testbench at the proof size and at
+full size, the last two with MRT in reject mode and a dwell of 3 ns.
 
 Planned
 =======

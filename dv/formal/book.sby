@@ -3,14 +3,18 @@
 # their end state with the first free event on offer. Frame numbers below count from there
 # and give the last check after an event, measured by simulating the harness.
 #
-# empty: depth 44. The book starts empty. The first free event is checked by frame 23 and a
-# second by frame 41, whatever their kinds, except a second FOK order that takes the first
-# (frame 57). A third event is still in the book stages at the bound.
+# empty: depth 43. The book starts empty. The first free event is checked by frame 24. A
+# second event is checked by frame 37 when it is a cancel, a replace or a new order that rests
+# or is rejected, and by frame 42 when it takes the first order. A FOK order that takes it
+# needs frame 58 and a mass cancel that cancels it frame 57.
 #
-# seeded: depth 33. Six orders rest. The first free event is checked by frame 32 when it is a
-# cancel, a replace that moves, keeps its place or takes up to two orders, a new order that
-# rests or is rejected, or a limit, IOC or market order that takes up to two orders. Taking
-# three orders needs frame 35 and a FOK order that reaches the book frame 35 or later.
+# seeded: depth 35. Six orders rest. The first free event is checked by frame 34 when it is a
+# cancel, a replace, a new order that rests or is rejected, or a limit, IOC or market order
+# that takes up to two orders. Taking three orders needs frame 38, a FOK order that reaches
+# the book frame 46 and a mass cancel that cancels frame 51.
+#
+# Both tasks together take about ten minutes on two cores, and each further frame costs more
+# than the one before.
 
 [tasks]
 empty
@@ -18,23 +22,23 @@ seeded
 
 [options]
 mode bmc
-empty: depth 44
-seeded: depth 33
+empty: depth 43
+seeded: depth 35
 vcd_sim on
 
 [engines]
 abc bmc3
 
 [script]
-empty: read_slang -D SYNTHESIS -D BOOK_SEED=0 -D BOOK_FREE_START=148 -f dv/formal/book_formal.f --top amp_book_formal
-seeded: read_slang -D SYNTHESIS -D BOOK_SEED=1 -D BOOK_FREE_START=225 -f dv/formal/book_formal.f --top amp_book_formal
+empty: read_slang -D SYNTHESIS -D BOOK_SEED=0 -D BOOK_FREE_START=171 -f dv/formal/book_formal.f --top amp_book_formal
+seeded: read_slang -D SYNTHESIS -D BOOK_SEED=1 -D BOOK_FREE_START=246 -f dv/formal/book_formal.f --top amp_book_formal
 prep -top amp_book_formal
 memory_map
 opt -fast
 async2sync
 chformal -lower
-empty: sim -clock clk -n 148 -w amp_book_formal
-seeded: sim -clock clk -n 225 -w amp_book_formal
+empty: sim -clock clk -n 171 -w amp_book_formal
+seeded: sim -clock clk -n 246 -w amp_book_formal
 opt -fast
 
 [files]
