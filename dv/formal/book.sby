@@ -1,0 +1,49 @@
+# Bounded proofs of the book at the proof size, with every property of amp_book_formal. The
+# first cycles depend on no free choice, so they are simulated and the solver starts from
+# their end state with the first free event on offer. Frame numbers below count from there
+# and give the last check after an event, measured by simulating the harness.
+#
+# empty: depth 43. The book starts empty. The first free event is checked by frame 24. A
+# second event is checked by frame 37 when it is a cancel, a replace or a new order that rests
+# or is rejected, and by frame 42 when it takes the first order. A FOK order that takes it
+# needs frame 58 and a mass cancel that cancels it frame 57.
+#
+# seeded: depth 35. Six orders rest. The first free event is checked by frame 34 when it is a
+# cancel, a replace, a new order that rests or is rejected, or a limit, IOC or market order
+# that takes up to two orders. Taking three orders needs frame 38, a FOK order that reaches
+# the book frame 46 and a mass cancel that cancels frame 51.
+#
+# Both tasks together take about ten minutes on two cores, and each further frame costs more
+# than the one before.
+
+[tasks]
+empty
+seeded
+
+[options]
+mode bmc
+empty: depth 43
+seeded: depth 35
+vcd_sim on
+
+[engines]
+abc bmc3
+
+[script]
+empty: read_slang -D SYNTHESIS -D BOOK_SEED=0 -D BOOK_FREE_START=171 -f dv/formal/book_formal.f --top amp_book_formal
+seeded: read_slang -D SYNTHESIS -D BOOK_SEED=1 -D BOOK_FREE_START=246 -f dv/formal/book_formal.f --top amp_book_formal
+prep -top amp_book_formal
+memory_map
+opt -fast
+async2sync
+chformal -lower
+empty: sim -clock clk -n 171 -w amp_book_formal
+seeded: sim -clock clk -n 246 -w amp_book_formal
+opt -fast
+
+[files]
+rtl ../../rtl
+dv/formal/book_formal.f book_formal.f
+dv/formal/amp_book_check.sv amp_book_check.sv
+dv/formal/amp_book_mrt_check.sv amp_book_mrt_check.sv
+dv/formal/amp_book_formal.sv amp_book_formal.sv
