@@ -115,9 +115,10 @@ offset name           access reset fields
 
 Live words 0 to 7 are the live entry of the instrument in INSTR_SELECT, the
 values the engine trades with. They are packed like the shadow words, and the
-live trading state is STATE above. Reset clears the live table, and only a
-COMMIT command that succeeds changes an entry, by copying the shadow entry into
-it.
+live trading state is STATE above. Reset clears the live table. A COMMIT
+command that succeeds copies the shadow entry into the live entry, and an
+uncross that filled writes its last uncross price into the live reference
+price. Nothing else changes a live entry.
 
 Like every other register, a live word is sampled in the cycle after the
 read's address handshake. A commit whose table write falls in that cycle is
