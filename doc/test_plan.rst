@@ -109,7 +109,7 @@ Areas
        and sixteen orders (see Proofs)
    * - mutants
      - ``make mutants``
-     - 41 deliberate one-line faults, each caught by its named test
+     - 40 deliberate one-line faults, each caught by its named test
 
 Proofs
 ======
