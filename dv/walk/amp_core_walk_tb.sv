@@ -802,10 +802,22 @@ module amp_core_walk_tb;
     $display("stage rate: one cancel every %0d cycles", gap);
   endfunction
 
+  // The models start empty whatever the simulator's start state, since the coverage runs begin
+  // from random values.
+  function automatic void clear_models();
+    foreach (stab_ram[s]) stab_ram[s] = '0;
+    foreach (snext_ram[h]) snext_ram[h] = '0;
+    foreach (lnext_ram[h]) lnext_ram[h] = '0;
+    foreach (orders[h]) orders[h] = '{default: 0};
+    foreach (side_orders[i, side]) side_orders[i][side] = 0;
+    foreach (instrument_dirty[i]) instrument_dirty[i] = 1'b0;
+  endfunction
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
+    clear_models();
     choose_hot();
     drive_book_state();
     do_reset();
