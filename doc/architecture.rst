@@ -185,8 +185,8 @@ A cancel by handle enters the book stages like a cancel, at one issue slot
 every 4 cycles, but it skips the directory lookup. It reads the order record,
 quantities and links by handle in stage 3 and the order's level in stage 4,
 decides in stage 5 and writes links in stage 6 and the level in stage 7. The
-directory entry is deleted at the place stored in the record. The timer wheel
-and the walks are the two sources of these cancels.
+directory entry is deleted by handle, through the directory's own location
+table. The timer wheel and the walks are the two sources of these cancels.
 
 We let cancels by handle follow each other without an interlock. The next one
 reads its links and level one slot later than the older one writes them, even

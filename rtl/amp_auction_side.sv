@@ -532,7 +532,6 @@ module amp_auction_side
     dir_req                  = '0;
     dir_req.op               = DIR_DELETE;
     dir_req.key              = dir_key(3'(gone.rec.lane), gone.rec.session, gone.rec.coid);
-    dir_req.loc              = gone.rec.dir_loc;
     dir_req.handle           = gone.handle;
 
     sess_push                = removal;

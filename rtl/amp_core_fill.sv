@@ -479,7 +479,6 @@ module amp_core_fill
     dir_req = '0;
     dir_req.op = DIR_DELETE;
     dir_req.key = dir_key(3'(current_rec_q.lane), current_rec_q.session, current_rec_q.coid);
-    dir_req.loc = current_rec_q.dir_loc;
     dir_req.handle = current_q;
 
     sess_push = removal;

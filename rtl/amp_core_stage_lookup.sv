@@ -256,9 +256,6 @@ module amp_core_stage_lookup
       event_d[4].qty_filled = event_q[4].vev.ev.msg.qty <= qty_rdata.filled;
       event_d[4].qty_lower = event_q[4].vev.ev.msg.qty < qty_rdata.qty;
     end
-    if (by_handle[4]) begin
-      event_d[4].dir.hit_loc = rec_rdata.dir_loc;
-    end
   end
 
   // ---------------------------------------------------------------------------

@@ -468,7 +468,6 @@ module amp_core_stage_update
       rec_wdata.session    = event_6.vev.ev.msg.session;
       rec_wdata.account    = event_6.vev.ev.msg.account;
       rec_wdata.coid       = event_6.vev.ev.msg.coid;
-      rec_wdata.dir_loc    = event_6.dir.insert_loc;
     end
     rec_wdata.level = event_6.limit_level;
     rec_wdata.entry_ts = event_6.vev.ev.ts;

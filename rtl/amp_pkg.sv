@@ -404,7 +404,6 @@ package amp_pkg;
     coid_t       coid;
     ts_t         entry_ts;
     seq_t        entry_seq;
-    dir_loc_t    dir_loc;
   } order_rec_t;
 
   typedef struct packed {

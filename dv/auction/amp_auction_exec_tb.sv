@@ -432,7 +432,7 @@ module amp_auction_exec_tb;
       bit found_unlink = 1'b0;
       if (!freed.exists(gone.handle)) fail($sformatf("handle %0d not freed", gone.handle));
       foreach (dir_seen[j]) begin
-        if (dir_seen[j].op == DIR_DELETE && dir_seen[j].loc == gone.rec.dir_loc &&
+        if (dir_seen[j].op == DIR_DELETE && dir_seen[j].handle == gone.handle &&
             dir_seen[j].key == dir_key(
                 3'(gone.rec.lane), gone.rec.session, gone.rec.coid
             )) begin

@@ -69,7 +69,6 @@ function automatic void add_order(input int side, input int level, input qty_t q
   order.rec.coid       = {$urandom(), $urandom()};
   order.rec.entry_ts   = entry_ts;
   order.rec.entry_seq  = seq_t'(entry_seq);
-  order.rec.dir_loc    = dir_loc_t'($urandom());
   order.qty            = qty;
   order.filled         = filled;
   order.pending        = $urandom_range(9) == 0;
