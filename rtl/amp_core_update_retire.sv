@@ -62,15 +62,11 @@ module amp_core_update_retire
     push_entry.side       = push_event.rec.side;
     push_entry.entry_seq  = push_event.rec.entry_seq;
     push_entry.cancel_seq = push_event.vev.ev.seq;
-    if (push_event.op == OP_HCANCEL) begin
-      push_entry.lane    = push_event.rec.lane;
-      push_entry.session = push_event.rec.session;
-      push_entry.coid    = push_event.rec.coid;
-    end else begin
-      push_entry.lane    = push_event.vev.ev.lane;
-      push_entry.session = push_event.vev.ev.msg.session;
-      push_entry.coid    = push_event.vev.ev.msg.coid;
-    end
+    // A cancel message found the order by this same key, so the record's key
+    // serves deferrals by message and by mass cancel alike.
+    push_entry.lane       = push_event.rec.lane;
+    push_entry.session    = push_event.rec.session;
+    push_entry.coid       = push_event.rec.coid;
   end
 
   // ---------------------------------------------------------------------------
