@@ -9,6 +9,13 @@ JOBS ?= $(shell nproc)
 SIM_FLAGS ?= --timescale 1ns/1ps --seed 1
 sim_command = poppy sim $(SIM_FLAGS) --top $(1) -f $(2) $(3)
 
+# GATE-LEVEL SIMULATION
+# $(call gls_command,TOP,FILE_LIST,PLUSARGS)
+# Zero delay, since specify blocks are off and no SDF is read. The kit ships its cell models at
+# the typical corner only. They are functional, so they serve the slow-corner netlist as well.
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+gls_command = poppy sim $(SIM_FLAGS) -nospecify --top $(1) -f $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) $(3)
+
 # ASAP7 LIBRARIES
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS = \
