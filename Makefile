@@ -33,15 +33,16 @@ MURPHI_MODELS ?= $(wildcard dv/murphi/*.m)
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR := $(BUILD)/pnr
 EQUIV_DIR := $(BUILD)/equiv
+GLS_DIR := $(BUILD)/gls
 
 TESTS :=
 include $(wildcard dv/*/tests.mk)
 
-.PHONY: all ci lint test elab model formal coverage mutants synth equiv pnr tools clean
+.PHONY: all ci lint test elab model formal coverage mutants synth equiv gls pnr tools clean
 
 all: ci
 
-ci: lint elab test formal mutants coverage
+ci: lint elab test gls formal mutants coverage
 
 tools:
 	@$(tools_check_command)
@@ -59,10 +60,10 @@ lint:
 	exit $$status
 
 # TESTS
-# Every test of TESTS runs on its own; the summary line counts the verdicts.
+# Every test runs on its own, and the summary line counts the verdicts of the tests listed.
 define summarize
 pass=0; fail=0; \
-for name in $(TESTS); do \
+for name in $(2); do \
   if [ "$$(cat $(1)/$$name.log.result 2>/dev/null)" = PASS ]; then \
     pass=$$((pass + 1)); \
   else \
@@ -77,7 +78,7 @@ test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/*.result
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(TESTS))
-	@$(call summarize,$(TEST_DIR))
+	@$(call summarize,$(TEST_DIR),$(TESTS))
 
 test-%:
 	@dv/run_test.sh $* $(TEST_DIR)/$*.log '$(call sim_command,$($*_TOP),$($*_F),$($*_ARGS))'
@@ -139,7 +140,7 @@ coverage:
 	@printf '%s\n' $(foreach name,$(TESTS),'$(name) $($(name)_TOP) $($(name)_F) $($(name)_ARGS)') | \
 	  VERILATOR='$(VERILATOR)' VERILATOR_FLAGS='$(VERILATOR_COVERAGE_FLAGS)' \
 	  dv/coverage_run.sh $(COVERAGE_DIR) $(JOBS)
-	@($(call summarize,$(COVERAGE_DIR))); echo $$? > $(COVERAGE_DIR)/tests.status
+	@($(call summarize,$(COVERAGE_DIR),$(TESTS))); echo $$? > $(COVERAGE_DIR)/tests.status
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat
 	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	@rm -rf $(COVERAGE_DIR)/annotated
@@ -164,6 +165,28 @@ synth: check-flow-home
 
 equiv: check-flow-home
 	$(call equiv_command,$(TOP),$(FULL_LIST),$(SYNTH_DIR),$(EQUIV_DIR))
+
+# GATE-LEVEL SIMULATION
+# The engine is synthesized at proof size, where its RAMs are flops, and the netlist takes the
+# place of the RTL under the proof-size book tests. Only the defines and packages of the RTL list
+# are kept and the testbench list loses its -f lines, so the bound checkers, which name internal
+# signals, stay out.
+GLS_TOP := amp_engine
+GLS_TB_LIST := dv/book/book_tb_proof.f
+GLS_TESTS ?= $(foreach name,$(TESTS),$(if $(filter $(GLS_TB_LIST),$($(name)_F)),$(name)))
+
+gls: check-flow-home
+	$(call synth_command,$(GLS_TOP),$(PROOF_LIST),$(SDC),$(GLS_DIR)/synth)
+	@{ grep -E '^\+define\+|_pkg\.sv$$' $(PROOF_LIST); \
+	  echo +define+AMP_GATE_LEVEL; \
+	  echo $(GLS_DIR)/synth/$(GLS_TOP).v; \
+	  grep -v '^-f' $(GLS_TB_LIST); } > $(GLS_DIR)/tb.f
+	@rm -f $(GLS_DIR)/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix gls-,$(GLS_TESTS))
+	@$(call summarize,$(GLS_DIR),$(GLS_TESTS))
+
+gls-%:
+	@dv/run_test.sh $* $(GLS_DIR)/$*.log '$(call gls_command,$($*_TOP),$(GLS_DIR)/tb.f,$($*_ARGS))'
 
 # LAYOUT
 # The reduced build is synthesized first, and the flow starts from that netlist.

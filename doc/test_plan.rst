@@ -110,6 +110,13 @@ Areas
    * - mutants
      - ``make mutants``
      - 40 deliberate one-line faults, each caught by its named test
+   * - gate level
+     - ``make gls``
+     - the engine synthesized at proof size for the slow corner, with zero
+       delay and every register starting unknown, passing the book tests
+       registered at proof size (``book_core_random_small``,
+       ``book_checks_small``, ``book_checks_small_mrt``) against the reference
+       model, without the bound checkers
 
 Proofs
 ======

@@ -11,6 +11,10 @@ module amp_book_tb;
 
   amp_book_if bus (.clk(clk));
 
+`ifdef AMP_GATE_LEVEL
+  logic [0:amp_pkg::NumInstruments-1][$bits(amp_pkg::trading_state_e)-1:0] engine_instr_state;
+`endif
+
   amp_engine u_engine (
       .clk                   (clk),
       .rst_n                 (bus.rst_n),
@@ -32,7 +36,11 @@ module amp_book_tb;
       .last_commit_status    (bus.last_commit_status),
       .last_commit_instrument(bus.last_commit_instrument),
       .bucket_shift          (bus.bucket_shift),
+`ifdef AMP_GATE_LEVEL
+      .instr_state           (engine_instr_state),
+`else
       .instr_state           (bus.instr_state),
+`endif
       .count                 (bus.count),
       .cam_used              (bus.cam_used),
       .dir_relocated         (bus.dir_relocated),
@@ -40,8 +48,19 @@ module amp_book_tb;
       .sweep_done            (bus.sweep_done)
   );
 
+`ifdef AMP_GATE_LEVEL
+  // A netlist has no match core to tap and packs the state array into one vector. The tap is
+  // tied off, which only the throughput and latency tests would notice.
+  for (genvar instrument = 0; instrument < amp_pkg::NumInstruments; instrument++) begin : g_state
+    assign bus.instr_state[instrument] = amp_pkg::trading_state_e'(engine_instr_state[instrument]);
+  end
+
+  assign bus.core_take = 1'b0;
+  assign bus.core_seq  = '0;
+`else
   assign bus.core_take = u_engine.u_match_core.vev_valid && u_engine.u_match_core.vev_ready;
   assign bus.core_seq  = u_engine.u_match_core.vev.ev.seq;
+`endif
 
   amp_book_core_env env;
 
