@@ -64,6 +64,36 @@ module amp_core_hc
     WALK_CLOSE     // closing event waits for its issue slot
   } walk_state_e;
 
+  // The message key is passed apart from the order, because a firing keeps the
+  // full key of its deferred cancel for a late report, while a walk has only the
+  // global session and no client order ID.
+  function automatic book_ev_t hcancel_event(input hcancel_t order, input lane_t lane,
+                                             input session_t session, input coid_t coid);
+    book_ev_t result;
+    logic     unused_fields;
+    unused_fields                = ^order.session;
+    result                       = '0;
+    result.op                    = OP_HCANCEL;
+    result.hc_kind               = order.kind;
+    result.hc_entry_seq          = order.entry_seq;
+    result.hc_filter             = order.session_filter;
+    result.hc_reason             = order.reason;
+    result.dir.hit               = 1'b1;
+    result.dir.handle            = order.handle;
+    result.vev.ev.kind           = EV_MESSAGE;
+    result.vev.ev.seq            = order.seq;
+    result.vev.ev.ts             = order.ts;
+    result.vev.ev.lane           = lane;
+    result.vev.ev.msg.kind       = MSG_CANCEL;
+    result.vev.ev.msg.side       = side_scope_e'({1'b0, order.side});
+    result.vev.ev.msg.instrument = instrument_field(order.instrument);
+    result.vev.ev.msg.session    = session;
+    result.vev.ev.msg.coid       = coid;
+    result.vev.cfg               = order.cfg;
+    result.vev.instrument        = order.instrument;
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // ENGINE BUCKET
   // ---------------------------------------------------------------------------
@@ -178,28 +208,23 @@ module amp_core_hc
   assign cfg_rd_en         = fire_take;
   assign cfg_rd_instrument = fire_entry.instrument;
 
+  hcancel_t fire_hc;
   book_ev_t fire_event;
 
   always_comb begin
-    fire_event                       = '0;
-    fire_event.op                    = OP_HCANCEL;
-    fire_event.hc_kind               = HC_FIRE;
-    fire_event.hc_entry_seq          = fire_q.entry_seq;
-    fire_event.hc_reason             = RSN_DEFERRED;
-    fire_event.dir.hit               = 1'b1;
-    fire_event.dir.handle            = fire_q.handle;
-    fire_event.vev.ev.kind           = EV_MESSAGE;
-    fire_event.vev.ev.seq            = fire_q.cancel_seq;
-    fire_event.vev.ev.ts             = fire_ts_q;
-    fire_event.vev.ev.lane           = fire_q.lane;
-    fire_event.vev.ev.msg.kind       = MSG_CANCEL;
-    fire_event.vev.ev.msg.side       = side_scope_e'({1'b0, fire_q.side});
-    fire_event.vev.ev.msg.instrument = instrument_field(fire_q.instrument);
-    fire_event.vev.ev.msg.session    = fire_q.session;
-    fire_event.vev.ev.msg.coid       = fire_q.coid;
-    fire_event.vev.cfg               = cfg_rd_data;
-    fire_event.vev.instrument        = fire_q.instrument;
+    fire_hc            = '0;
+    fire_hc.kind       = HC_FIRE;
+    fire_hc.handle     = fire_q.handle;
+    fire_hc.instrument = fire_q.instrument;
+    fire_hc.side       = fire_q.side;
+    fire_hc.entry_seq  = fire_q.entry_seq;
+    fire_hc.seq        = fire_q.cancel_seq;
+    fire_hc.ts         = fire_ts_q;
+    fire_hc.reason     = RSN_DEFERRED;
+    fire_hc.cfg        = cfg_rd_data;
   end
+
+  assign fire_event = hcancel_event(fire_hc, fire_q.lane, fire_q.session, fire_q.coid);
 
   // ---------------------------------------------------------------------------
   // WALKS
@@ -274,26 +299,12 @@ module amp_core_hc
   book_ev_t walk_event;
   book_ev_t close_event;
 
-  always_comb begin
-    walk_event                       = '0;
-    walk_event.op                    = OP_HCANCEL;
-    walk_event.hc_kind               = hc.kind;
-    walk_event.hc_entry_seq          = hc.entry_seq;
-    walk_event.hc_filter             = hc.session_filter;
-    walk_event.hc_reason             = hc.reason;
-    walk_event.dir.hit               = 1'b1;
-    walk_event.dir.handle            = hc.handle;
-    walk_event.vev.ev.kind           = EV_MESSAGE;
-    walk_event.vev.ev.seq            = hc.seq;
-    walk_event.vev.ev.ts             = hc.ts;
-    walk_event.vev.ev.lane           = hc.session[GlobalSessionWidth-1:LaneSessionWidth];
-    walk_event.vev.ev.msg.kind       = MSG_CANCEL;
-    walk_event.vev.ev.msg.side       = side_scope_e'({1'b0, hc.side});
-    walk_event.vev.ev.msg.instrument = instrument_field(hc.instrument);
-    walk_event.vev.ev.msg.session    = session_t'(hc.session[LaneSessionWidth-1:0]);
-    walk_event.vev.cfg               = hc.cfg;
-    walk_event.vev.instrument        = hc.instrument;
-  end
+  assign walk_event = hcancel_event(
+      hc,
+      hc.session[GlobalSessionWidth-1:LaneSessionWidth],
+      session_t'(hc.session[LaneSessionWidth-1:0]),
+      '0
+  );
 
   always_comb begin
     close_event             = '0;
