@@ -142,6 +142,8 @@ module amp_core_walk
   walk_cmd_t    cmd_q;
   order_total_t levels_q;  // orders of the named side or sides
   order_total_t cmd_levels;
+  order_total_t cmd_buy_orders;
+  order_total_t cmd_sell_orders;
   instr_t       cmd_instrument;
   logic         accept;
   logic         finish;
@@ -153,15 +155,14 @@ module amp_core_walk
   assign done = done_q;
   assign cmd_instrument = instr_t'(cmd.instrument);
   assign lane_walk = cmd_q.kind == WALK_LANE;
+  assign cmd_buy_orders = order_total_t'(side_count[cmd_instrument][0]);
+  assign cmd_sell_orders = order_total_t'(side_count[cmd_instrument][1]);
 
   always_comb begin
     unique case (cmd.side)
-      SIDE_BUY:  cmd_levels = order_total_t'(side_count[cmd_instrument][0]);
-      SIDE_SELL: cmd_levels = order_total_t'(side_count[cmd_instrument][1]);
-      default: begin
-        cmd_levels = order_total_t'(side_count[cmd_instrument][0]) +
-                     order_total_t'(side_count[cmd_instrument][1]);
-      end
+      SIDE_BUY:  cmd_levels = cmd_buy_orders;
+      SIDE_SELL: cmd_levels = cmd_sell_orders;
+      default:   cmd_levels = cmd_buy_orders + cmd_sell_orders;
     endcase
   end
 
@@ -243,6 +244,8 @@ module amp_core_walk
   logic         next_found_q;
   level_t       next_level_q;
   best_t        side_best;
+  logic         sell_next;  // sell side still to walk
+  walk_state_e  session_next;  // state after a session's list
   logic         mass_by_levels;
   logic         level_orders;
 
@@ -313,6 +316,8 @@ module amp_core_walk
   end
 
   assign side_best = side_q ? best_ask[instrument_q] : best_bid[instrument_q];
+  assign sell_next = both_sides_q && !side_q;
+  assign session_next = lane_walk ? ST_PICK : ST_DRAIN;
   assign mass_by_levels = cmd_q.kind == WALK_MASS && cmd_q.instrument != InstrAll &&
                           levels_q < order_total_t'(stab_rd_data.count);
   assign level_orders = ptr_rd_occupied && ptr_rdata.count != '0;
@@ -358,7 +363,7 @@ module amp_core_walk
         end else if (stab_rd_data.head.valid) begin
           state_d = ST_HEAD;
         end else begin
-          state_d = lane_walk ? ST_PICK : ST_DRAIN;
+          state_d = session_next;
         end
       end
 
@@ -381,7 +386,7 @@ module amp_core_walk
       ST_SIDE: begin
         if (side_best.valid) begin
           state_d = ST_LEVEL_READ;
-        end else if (!(both_sides_q && !side_q)) begin
+        end else if (!sell_next) begin
           state_d = ST_DRAIN;
         end
       end
@@ -422,7 +427,7 @@ module amp_core_walk
         if (advance && !cur_q.last) begin
           link_fetch = 1'b1;
         end else if (advance) begin
-          state_d = level_mode_q ? ST_NEXT_LEVEL : lane_walk ? ST_PICK : ST_DRAIN;
+          state_d = level_mode_q ? ST_NEXT_LEVEL : session_next;
         end
       end
 
@@ -432,12 +437,12 @@ module amp_core_walk
           level_rd_en = level_rd_gnt;
           state_d     = level_rd_gnt ? ST_LEVEL_WAIT : ST_LEVEL_READ;
         end else if (next_known_q) begin
-          state_d = (both_sides_q && !side_q) ? ST_SIDE : ST_DRAIN;
+          state_d = sell_next ? ST_SIDE : ST_DRAIN;
         end
       end
 
       ST_DRAIN: begin
-        finish = !cancel_valid_q && (!hc_valid_q || hc_ready);
+        finish = cancel_room;
         if (finish) begin
           state_d = ST_IDLE;
         end
