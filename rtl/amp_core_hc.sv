@@ -183,9 +183,11 @@ module amp_core_hc
   ts_t          fire_ts_q;
   logic         fire_take;
   logic         fire_inject;
+  logic         fire_issued;
 
   assign fire_inject = fire_held_q && walk_q == WALK_IDLE;
-  assign fire_ready  = draining_q && (!fire_held_q || (fire_inject && inject_take));
+  assign fire_issued = fire_inject && inject_take;
+  assign fire_ready  = draining_q && (!fire_held_q || fire_issued);
   assign fire_take   = fire_valid && fire_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,7 +195,7 @@ module amp_core_hc
       fire_held_q <= 1'b0;
     end else if (fire_take) begin
       fire_held_q <= 1'b1;
-    end else if (fire_inject && inject_take) begin
+    end else if (fire_issued) begin
       fire_held_q <= 1'b0;
     end
   end
