@@ -35,11 +35,20 @@ module amp_ladder_occupancy
   best_t                        s1_best_q;
   side_summary_t                s1_summary_q;
 
+  // compares made at acceptance against the writes of that cycle
+  logic                         s1_best_match_q;
+  logic                         s1_same_word_q;
+  side_summary_t                s1_patch_q;
+
   // best price written in the previous cycle
   logic                         last_best_valid_q;
-  instr_t                       last_best_instrument_q;
-  logic                         last_best_side_q;
   best_t                        last_best_q;
+
+  // best price write of this cycle
+  logic                         best_we;
+  instr_t                       best_instrument;
+  logic                         best_side;
+  best_t                        best_value;
 
   // best level emptied, search one cycle later
   logic                         s2_valid_q;
@@ -99,7 +108,8 @@ module amp_ladder_occupancy
   // the wide selection by instrument out of this stage. A best level or word
   // written in the cycle of the acceptance is patched in here. A word written
   // in the previous cycle is not yet in the RAM output, and a word whose
-  // summary bit is clear reads as zero.
+  // summary bit is clear reads as zero. The address compares against that
+  // write were made at acceptance, which keeps them off the write data path.
   occ_addr_t     s1_addr;
   word_index_t   s1_word;
   occ_word_t     s1_old_word;
@@ -114,21 +124,13 @@ module amp_ladder_occupancy
     s1_word = word_of(s1_q.level);
     s1_addr = occ_addr_of(s1_q.instrument, s1_q.side, s1_word);
 
-    s1_best = s1_best_q;
-    if (last_best_valid_q && (last_best_instrument_q == s1_q.instrument) &&
-        (last_best_side_q == s1_q.side)) begin
-      s1_best = last_best_q;
-    end
-    s1_side_summary = s1_summary_q;
-    if (last_write_valid_q &&
-        (last_write_addr_q[OccAddrWidth-1:WordIndexWidth] == {s1_q.instrument, s1_q.side})) begin
-      s1_side_summary[last_write_addr_q[WordIndexWidth-1:0]] = |last_write_data_q;
-    end
+    s1_best = (last_best_valid_q && s1_best_match_q) ? last_best_q : s1_best_q;
+    s1_side_summary = (s1_summary_q & ~s1_patch_q) | (s1_patch_q & {NumWords{|last_write_data_q}});
 
-    if (last_write_valid_q && (last_write_addr_q == s1_addr)) begin
+    if (s1_same_word_q) begin
       s1_old_word = last_write_data_q;
     end else begin
-      s1_old_word = s1_side_summary[s1_word] ? copy_rd_data : '0;
+      s1_old_word = s1_summary_q[s1_word] ? copy_rd_data : '0;
     end
     s1_mask = occ_word_t'(1) << s1_q.level[BitIndexWidth-1:0];
     s1_new_word = (s1_q.op == OCC_SET) ? (s1_old_word | s1_mask) : (s1_old_word & ~s1_mask);
@@ -174,11 +176,24 @@ module amp_ladder_occupancy
     end
   end
 
+  // compares against the writes of the acceptance cycle
+  logic          accept_same_side;
+  logic          accept_best_match;
+  side_summary_t accept_patch;
+
+  assign accept_same_side = s1_valid_q &&
+      (s1_addr[OccAddrWidth-1:WordIndexWidth] == {occ.instrument, occ.side});
+  assign accept_best_match = (best_instrument == occ.instrument) && (best_side == occ.side);
+  assign accept_patch = accept_same_side ? side_summary_t'(1) << s1_word : '0;
+
   always_ff @(posedge clk) begin
     if (accept) begin
-      s1_q         <= occ;
-      s1_best_q    <= occ.side ? best_ask_q[occ.instrument] : best_bid_q[occ.instrument];
-      s1_summary_q <= summary_q[occ_addr_of(occ.instrument, occ.side, '0)+:NumWords];
+      s1_q            <= occ;
+      s1_best_q       <= occ.side ? best_ask_q[occ.instrument] : best_bid_q[occ.instrument];
+      s1_summary_q    <= summary_q[occ_addr_of(occ.instrument, occ.side, '0)+:NumWords];
+      s1_best_match_q <= accept_best_match;
+      s1_same_word_q  <= accept_same_side && (s1_word == word_of(occ.level));
+      s1_patch_q      <= accept_patch;
     end
     if (s1_valid_q) begin
       last_write_addr_q <= s1_addr;
@@ -217,11 +232,6 @@ module amp_ladder_occupancy
   // ---------------------------------------------------------------------------
   // Stage 1 and stage 2 never hold work at once, because a best-level clear
   // in stage 1 blocks acceptance for that cycle.
-  logic   best_we;
-  instr_t best_instrument;
-  logic   best_side;
-  best_t  best_value;
-
   always_comb begin
     best_we         = s1_valid_q && (s1_q.op == OCC_SET) && s1_better;
     best_instrument = s1_q.instrument;
@@ -255,9 +265,7 @@ module amp_ladder_occupancy
 
   always_ff @(posedge clk) begin
     if (best_we) begin
-      last_best_instrument_q <= best_instrument;
-      last_best_side_q       <= best_side;
-      last_best_q            <= best_value;
+      last_best_q <= best_value;
     end
   end
 
