@@ -13,8 +13,6 @@ module amp_ladder_search
     input  logic                              write_en,
     input  occ_addr_t                         write_addr,
     input  occ_word_t                         write_data,
-    input  logic                              last_write_valid,
-    input  occ_addr_t                         last_write_addr,
     input  occ_word_t                         last_write_data
 );
 
@@ -24,10 +22,34 @@ module amp_ladder_search
   // The words are read one cycle after the request, when every occupancy
   // change accepted before the request is in the RAMs. The summary bits of the
   // side are taken with the request and the word written meanwhile is patched
-  // in, which keeps the selection by instrument out of the next stage.
+  // in, which keeps the selection by instrument out of the next stage. The
+  // patched bit and the mask of the words behind the level are found with the
+  // request too, so the next stage only combines them.
   logic              s1_valid_q;
   level_search_req_t s1_q;
   side_summary_t     s1_summary_q;
+  side_summary_t     s1_patch_q;
+  side_summary_t     s1_behind_mask_q;
+
+  word_index_t       request_word;
+  side_summary_t     request_own_mask;
+  side_summary_t     request_behind_mask;
+  side_summary_t     request_patch;
+
+  always_comb begin
+    request_word = word_of(search_req.from_level);
+    request_own_mask = side_summary_t'(1) << request_word;
+    if (search_req.side) begin
+      request_behind_mask = ~(request_own_mask - 1'b1) & ~request_own_mask;
+    end else begin
+      request_behind_mask = request_own_mask - 1'b1;
+    end
+    request_patch = '0;
+    if (write_en &&
+        (write_addr[OccAddrWidth-1:WordIndexWidth] == {search_req.instrument, search_req.side})) begin
+      request_patch = side_summary_t'(1) << write_addr[WordIndexWidth-1:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -39,8 +61,10 @@ module amp_ladder_search
 
   always_ff @(posedge clk) begin
     if (search_valid) begin
-      s1_q         <= search_req;
+      s1_q <= search_req;
       s1_summary_q <= summary[occ_addr_of(search_req.instrument, search_req.side, '0)+:NumWords];
+      s1_patch_q <= request_patch;
+      s1_behind_mask_q <= request_behind_mask;
     end
   end
 
@@ -51,7 +75,6 @@ module amp_ladder_search
   occ_addr_t     s1_own_addr;
   occ_addr_t     s1_next_addr;
   side_summary_t s1_side_summary;
-  side_summary_t s1_own_mask;
   side_summary_t s1_behind_words;
   logic          s1_next_found;
   word_index_t   s1_next_word;
@@ -62,17 +85,8 @@ module amp_ladder_search
     s1_word = word_of(s1_q.from_level);
     s1_own_addr = occ_addr_of(s1_q.instrument, s1_q.side, s1_word);
     s1_next_addr = occ_addr_of(s1_q.instrument, s1_q.side, s1_next_word);
-    s1_side_summary = s1_summary_q;
-    if (last_write_valid &&
-        (last_write_addr[OccAddrWidth-1:WordIndexWidth] == {s1_q.instrument, s1_q.side})) begin
-      s1_side_summary[last_write_addr[WordIndexWidth-1:0]] = |last_write_data;
-    end
-    s1_own_mask = side_summary_t'(1) << s1_word;
-    if (s1_q.side) begin
-      s1_behind_words = s1_side_summary & ~(s1_own_mask - 1'b1) & ~s1_own_mask;
-    end else begin
-      s1_behind_words = s1_side_summary & (s1_own_mask - 1'b1);
-    end
+    s1_side_summary = (s1_summary_q & ~s1_patch_q) | (s1_patch_q & {NumWords{|last_write_data}});
+    s1_behind_words = s1_side_summary & s1_behind_mask_q;
   end
 
   amp_ladder_encode #(

@@ -203,8 +203,6 @@ module amp_price_ladder
       .write_en(write_en),
       .write_addr(write_addr),
       .write_data(write_data),
-      .last_write_valid(last_write_valid),
-      .last_write_addr(last_write_addr),
       .last_write_data(last_write_data)
   );
 
