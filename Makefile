@@ -11,7 +11,7 @@ ELAB_LIST ?= $(FULL_LIST)
 ELAB_TOP ?= $(TOP)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 MACRO_PORTS := syn/fakeram_ports.v
-SDC := syn/amp_top.sdc
+SYNTH_SDC := syn/amp_top_synth.sdc
 PNR_CONFIG := syn/config.mk
 
 VERILATOR ?= verilator
@@ -159,7 +159,7 @@ coverage:
 
 # SYNTHESIS
 synth: check-flow-home
-	$(call synth_command,$(TOP),$(FULL_LIST),$(SDC),$(SYNTH_DIR))
+	$(call synth_command,$(TOP),$(FULL_LIST),$(SYNTH_SDC),$(SYNTH_DIR))
 	@cat $(SYNTH_DIR)/summary.txt
 
 equiv: check-flow-home
@@ -170,7 +170,7 @@ equiv: check-flow-home
 PNR_TARGET ?= finish
 
 pnr: check-flow-home
-	$(call synth_command,$(TOP),$(PNR_LIST),$(SDC),$(PNR_DIR)/synth)
+	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(PNR_DIR)/synth)
 	@mkdir -p $(PNR_DIR)/flow
 	$(call pnr_command,$(CURDIR)/$(PNR_CONFIG),$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/flow,$(PNR_TARGET))
 
