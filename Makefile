@@ -176,7 +176,7 @@ GLS_TB_LIST := dv/book/book_tb_proof.f
 GLS_TESTS ?= $(foreach name,$(TESTS),$(if $(filter $(GLS_TB_LIST),$($(name)_F)),$(name)))
 
 gls: check-flow-home
-	$(call synth_command,$(GLS_TOP),$(PROOF_LIST),$(SDC),$(GLS_DIR)/synth)
+	$(call synth_command,$(GLS_TOP),$(PROOF_LIST),$(SYNTH_SDC),$(GLS_DIR)/synth)
 	@{ grep -E '^\+define\+|_pkg\.sv$$' $(PROOF_LIST); \
 	  echo +define+AMP_GATE_LEVEL; \
 	  echo $(GLS_DIR)/synth/$(GLS_TOP).v; \
