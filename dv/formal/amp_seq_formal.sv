@@ -133,6 +133,8 @@ module amp_seq_formal
     assume (Timeouts ? cfg.lane_timeout <= TimeoutMax : cfg.lane_timeout == '0);
     assume (bucket_shift <= 2);
     assume (!adm_waiting_q || (adm_valid && adm == adm_q));
+    // The checker's place counters stop at their largest value, where no message can be tracked.
+    assume (track_index != '1);
     if (settled) begin
       assume (tod >= tod_q);
       assume (cfg == cfg_q);

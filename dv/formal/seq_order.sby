@@ -5,9 +5,9 @@ cover
 
 [options]
 backpressure: mode bmc
-backpressure: depth 15
+backpressure: depth 16
 timeouts: mode bmc
-timeouts: depth 15
+timeouts: depth 17
 cover: mode cover
 cover: depth 14
 
