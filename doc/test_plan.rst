@@ -125,18 +125,44 @@ The proofs run in SymbiYosys at the proof size of the specification, and
      - what it shows
      - engine and bound
    * - ``seq_dead``
-     - a dead lane never holds back a release
+     - a lane silent for longer than its timeout is no longer live, so it
+       leaves the watermark test
      - ``abc pdr``, unbounded
-   * - ``seq_order``
-     - release order, nothing lost or duplicated, with and without lane
-       timeouts
-     - ``abc bmc3``, depth 15
+   * - ``seq_order``, task ``backpressure``
+     - release order, nothing lost or duplicated, with outputs that stall at
+       will and no lane timeout
+     - ``abc bmc3``, depth 16
+   * - ``seq_order``, task ``timeouts``
+     - the same, with lane timeouts of 1 to 3 cycles and outputs that never
+       stall
+     - ``abc bmc3``, depth 17
    * - ``book``, task ``empty``
      - the book properties below, from an empty book
      - ``abc bmc3``, depth 43
    * - ``book``, task ``seeded``
      - the book properties below, from a book of six resting orders
      - ``abc bmc3``, depth 35
+
+Sequencer proofs
+----------------
+
+The sequencer harness drives two lanes with strictly increasing 4-bit
+timestamps, heartbeats among the messages, a hold window of 0 to 2 and free
+admin commands. The stream checker is the one bound into every simulation of
+the sequencer. The solver picks one message by lane and place, and the checker
+follows it from acceptance to its release or late reject. The place counters
+of the checker stop at their largest value, so that place is never picked.
+
+The order tasks are bounded. Each further frame costs about twice the one
+before, and the depths keep each task within about four minutes on one core.
+The cover task first reaches a tie released in rank order at step 10, so the
+bounds hold the first few releases after reset.
+
+Two parts of dead-lane exclusion are not proved: the bound of the blocking
+counter, and the release of a held-back message within the hold window after
+its blocking lane dies. Simulation checks them. ``seq_slow_lane`` and
+``seq_stall_timeout`` check the cycle of the death, and ``seq_latency`` the
+release once the watermarks pass.
 
 Book proofs
 -----------
