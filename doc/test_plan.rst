@@ -106,7 +106,8 @@ Areas
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes, the book
        invariants and the minimum resting time at one instrument, eight levels
-       and sixteen orders (see Proofs)
+       and sixteen orders, and the timer wheel alone at sixteen slots and
+       entries (see Proofs)
    * - mutants
      - ``make mutants``
      - 40 deliberate one-line faults, each caught by its named test
@@ -137,6 +138,18 @@ The proofs run in SymbiYosys at the proof size of the specification, and
    * - ``book``, task ``seeded``
      - the book properties below, from a book of six resting orders
      - ``abc bmc3``, depth 35
+   * - ``wheel``, task ``bounded``
+     - the timer wheel alone: every pool entry in exactly one place, slot
+       lists linked in push order with counts, heads and tails that match,
+       the free, in-use and high-water counts, the full flag, and a watched
+       entry firing with its pushed data behind exactly the entries of its
+       slot pushed before it
+     - ``abc bmc3``, depth 10
+   * - ``wheel``, task ``pool``
+     - one place per entry, the pool total, the spare refill, the in-use
+       count, the full flag and the high-water register, given that the
+       other wheel properties held in the cycle before
+     - k-induction, unbounded
 
 Book proofs
 -----------
@@ -242,6 +255,23 @@ places of every handle that moved, so it works at every size. The tests
 ``book_checks_small``, ``book_checks_small_mrt`` and ``book_checks_mrt`` run
 crossing random traffic through the book testbench at the proof size and at
 full size, the last two with MRT in reject mode and a dwell of 3 ns.
+
+Wheel proof
+-----------
+
+The wheel harness leaves every input of ``amp_mrt_wheel`` free except for
+three rules of its caller: no push while ``full`` is high, pushes at least four
+cycles apart, and no push while an advance is offered or running. The wheel
+has no refusal of its own, so a push to a full pool is kept out by the
+caller's WHEEL_FULL check, and the proof shows that ``full`` is high in an idle
+wheel exactly when no entry is free. Reset is free after the first cycle.
+
+A shadow in the harness gives every entry its list (a slot, the walked list
+or none) and its place from the list head. The properties are split into
+groups, and each group is asserted in the current cycle with every group
+assumed in the cycle before, which together would make the whole set one
+inductive invariant. Only the pool group closes within the time budget, so
+the other groups rest on the bounded task.
 
 Planned
 =======
