@@ -47,9 +47,14 @@ Areas
        moves, each move rule with keys built for chosen sets, and random traffic
        over six sets per bank with inserts landing behind the next lookup
    * - store and ladder
-     - ``store_*``, ``ladder_*`` (11)
+     - ``store_*``, ``ladder_*`` (12)
      - free list and session lists against queue models, occupancy and best
-       prices against a model, level search, read-as-zero after reset
+       prices against a model, level search, read-as-zero after reset, and
+       scripted back-to-back sets and clears whose occupancy word, summary bit
+       or best price is written in the cycle a later request or search is
+       accepted, for the same word, another word, side or instrument, right
+       after reset and in the cycle a best-level clear rewrites the best price
+       (``ladder_hazards``)
    * - match core and book
      - ``book_*`` (72), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at

@@ -545,6 +545,143 @@ module amp_price_ladder_tb;
     return 1'b0;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // HAZARDS
+  // ---------------------------------------------------------------------------
+  instr_t hazard_other;  // instrument searched beside the one under change
+
+  function automatic level_t word_level(int unsigned word, int unsigned position);
+    int unsigned word_bits = (NumLevels < 32) ? NumLevels : 32;
+    return level_t'(word * word_bits + position);
+  endfunction
+
+  function automatic void push_occ(occ_op_e op, instr_t instrument, logic side, level_t level);
+    occ_script_q.push_back('{op: op, instrument: instrument, side: side, level: level});
+  endfunction
+
+  // A search and a flag read leave in every cycle, so each lands at another
+  // distance from the sets and clears around it.
+  task automatic run_script();
+    int unsigned target = occ_accepts + occ_script_q.size();
+    int unsigned turn = 0;
+    occ_req_t    current = occ;
+    while (occ_accepts < target) begin
+      if (occ_taken) occ_valid <= 1'b0;
+      if ((!occ_valid || occ_taken) && occ_script_q.size() != 0) begin
+        current = occ_script_q[0];
+        occ_valid <= 1'b1;
+        occ <= occ_script_q.pop_front();
+      end
+      ptr_en <= 1'b1;
+      ptr_we <= 1'b0;
+      ptr_addr <= {current.instrument, current.side, current.level};
+      search_valid <= 1'b1;
+      unique case (turn % 3)
+        0: begin
+          search_req <= '{
+              instrument: current.instrument,
+              side: current.side,
+              from_level: current.side ? level_t'(0) : level_t'(NumLevels - 1)
+          };
+        end
+        1: begin
+          search_req <= '{
+              instrument: current.instrument,
+              side: current.side,
+              from_level: current.level
+          };
+        end
+        default: begin
+          search_req <= '{
+              instrument: hazard_other,
+              side: current.side,
+              from_level: current.side ? level_t'(0) : level_t'(NumLevels - 1)
+          };
+        end
+      endcase
+      turn++;
+      step();
+    end
+    occ_valid <= 1'b0;
+    quiet(4);
+  endtask
+
+  task automatic test_hazards();
+    instr_t first = instr_t'(hot_instruments[0]);
+    instr_t second = instr_t'(hot_instruments[1]);
+    $display("hazards: forwarding around the acceptance cycle");
+    hazard_other = second;
+
+    // first request after reset and same-word writes back to back
+    apply_reset();
+    push_occ(OCC_SET, first, 1'b0, word_level(0, 1));
+    push_occ(OCC_SET, first, 1'b0, word_level(0, 2));
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(0, 1));
+    push_occ(OCC_SET, first, 1'b0, word_level(0, 1));
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(0, 2));
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(0, 1));
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(0, 0));
+    run_script();
+
+    // summary bit set by the write of the acceptance cycle, then a best clear
+    push_occ(OCC_SET, first, 1'b0, word_level(3, 5));
+    push_occ(OCC_SET, first, 1'b0, word_level(1, 7));
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(3, 5));
+    run_script();
+
+    // summary bit cleared by the write of the acceptance cycle, then a best clear
+    push_occ(OCC_SET, first, 1'b0, word_level(0, 3));
+    push_occ(OCC_SET, first, 1'b0, word_level(3, 9));
+    run_script();
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(1, 7));
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(3, 9));
+    run_script();
+
+    // best written in the acceptance cycle, same instrument and side
+    push_occ(OCC_SET, first, 1'b0, word_level(2, 0));
+    push_occ(OCC_SET, first, 1'b0, word_level(1, 0));
+    run_script();
+
+    // best written in the acceptance cycle for another instrument or side
+    push_occ(OCC_SET, second, 1'b0, word_level(0, 4));
+    push_occ(OCC_SET, first, 1'b1, word_level(0, 30));
+    run_script();
+    push_occ(OCC_SET, first, 1'b0, word_level(3, 0));
+    push_occ(OCC_SET, second, 1'b0, word_level(0, 5));
+    push_occ(OCC_SET, first, 1'b0, word_level(3, 1));
+    push_occ(OCC_SET, first, 1'b1, word_level(1, 0));
+    run_script();
+
+    // same word index written for another instrument or side in the acceptance cycle
+    push_occ(OCC_SET, first, 1'b0, word_level(0, 10));
+    push_occ(OCC_SET, second, 1'b0, word_level(0, 11));
+    push_occ(OCC_SET, first, 1'b1, word_level(0, 12));
+    push_occ(OCC_SET, first, 1'b0, word_level(0, 13));
+    run_script();
+
+    // acceptance in the cycle the best search of a cleared best level writes
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(3, 0));
+    run_script();
+    push_occ(OCC_CLEAR, first, 1'b0, word_level(3, 1));
+    push_occ(OCC_SET, first, 1'b0, word_level(2, 9));
+    run_script();
+
+    // the same on the ask side, against the other instrument
+    hazard_other = first;
+    push_occ(OCC_SET, second, 1'b1, word_level(2, 6));
+    push_occ(OCC_SET, second, 1'b1, word_level(0, 8));
+    push_occ(OCC_SET, second, 1'b1, word_level(0, 9));
+    push_occ(OCC_CLEAR, second, 1'b1, word_level(0, 8));
+    push_occ(OCC_SET, second, 1'b1, word_level(1, 2));
+    push_occ(OCC_CLEAR, second, 1'b1, word_level(0, 9));
+    push_occ(OCC_SET, second, 1'b1, word_level(1, 1));
+    run_script();
+    sweep_side(first, 0);
+    sweep_side(first, 1);
+    sweep_side(second, 0);
+    sweep_side(second, 1);
+  endtask
+
   task automatic test_random(int unsigned rounds);
     $display("random: sets, clears, reads and searches at once");
     for (int unsigned round = 0; round < rounds; round++) begin
@@ -570,6 +707,7 @@ module amp_price_ladder_tb;
     test_reset_state();
     if (test_name == "all" || test_name == "directed") test_directed();
     if (test_name == "all" || test_name == "random") test_random(40);
+    if (test_name == "hazards") test_hazards();
     if (test_name == "all" || test_name == "reset") begin
       $display("reset: in the middle of traffic");
       run(300, 100, 40, 40, 20);

@@ -52,3 +52,8 @@ TESTS += ladder_proof_size
 ladder_proof_size_TOP  := amp_price_ladder_tb
 ladder_proof_size_F    := dv/store/ladder_tb_proof.f
 ladder_proof_size_ARGS := +seed=5 +test=all
+
+TESTS += ladder_hazards
+ladder_hazards_TOP  := amp_price_ladder_tb
+ladder_hazards_F    := dv/store/ladder_tb.f
+ladder_hazards_ARGS := +seed=6 +test=hazards
