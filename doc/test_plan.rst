@@ -56,7 +56,7 @@ Areas
        after reset and in the cycle a best-level clear rewrites the best price
        (``ladder_hazards``)
    * - match core and book
-     - ``book_*`` (72), ``core_*`` (5)
+     - ``book_*`` (73), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
@@ -72,7 +72,10 @@ Areas
        mode against eligible and MRT-protected orders within and across levels,
        in FOK and on crossing replaces, with the fill rate; mass cancels with
        both walk choices, mixed levels in reject and defer mode, DR-6, DR-12 and
-       DR-14, session down, purge and lane down; the third-review cases
+       DR-14, session down, purge and lane down, a level walk past orders of
+       another session of the lane and of the same session number on another
+       lane, with late deferred cancels reporting the keys they were deferred
+       under (``book_walk_keys``); the third-review cases
        (``book_review_*``, each also under backpressure); DR-5, every uncross
        price rule and the uncross time (``book_auction_*``). The ``core_*``
        tests drive deferred cancels, walks, the cancel stream and 256 dwell

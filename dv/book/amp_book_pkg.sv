@@ -3077,6 +3077,64 @@ package amp_book_pkg;
       walk_back_to_back();
     endtask
 
+    // Level walks pass over orders of another session of the same lane and of the same session
+    // number on another lane, and a late deferred cancel reports the key it was deferred under.
+    task test_walk_keys();
+      rpt_rec_t rec;
+      longint unsigned t;
+      longint unsigned due;
+      longint unsigned mass_seq;
+      longint unsigned cancel_seq;
+      start_instrument(0, plain_cfg());
+      start_instrument(1, defer_cfg(3000));
+      open_session(1, 2);
+      open_session(1, 3);
+      open_session(0, 2);
+
+      // mixed keys on the walked levels
+      add(1, 2, 0, Buy, ORD_LIMIT, 'hA1, price_of(0, 100), 10);
+      add(1, 3, 0, Buy, ORD_LIMIT, 'hB1, price_of(0, 100), 10);
+      add(0, 2, 0, Buy, ORD_LIMIT, 'hC1, price_of(0, 101), 10);
+      add(1, 2, 0, Buy, ORD_LIMIT, 'hA2, price_of(0, 101), 10);
+      for (int k = 0; k < 4; k++) add(1, 2, 0, Sell, ORD_LIMIT, 'hA8 + k, price_of(0, 300 + k), 10);
+      mass_cancel(1, 2, 0, Buy);
+      expect_walk("level walk among other keys", '{'hA2, 'hA1});
+      expect_summary("level walk among other keys", RSN_MASS_CANCEL, 2, 0, 0, 0);
+      cancel(1, 3, 0, Buy, 'hB1);
+      expect_kinds("order of another session of the lane stays", "X/L");
+      cancel(0, 2, 0, Buy, 'hC1);
+      expect_kinds("order of the same session number on another lane stays", "X/L");
+
+      // a deferral by message and one by the walk, both late after a fill
+      t = bucket_ts(bucket_of(now_ts) + 2) + 10;
+      at(t);
+      add(1, 2, 1, Sell, ORD_LIMIT, 'hD1, price_of(1, 300), 10);
+      add(1, 3, 1, Sell, ORD_LIMIT, 'hE1, price_of(1, 300), 10);
+      add(0, 2, 1, Sell, ORD_LIMIT, 'hF1, price_of(1, 300), 10);
+      cancel_seq = defer(1, 3, 1, Sell, 'hE1);
+      mass_cancel(1, 2, 1, Sell);
+      expect_kinds("young order of the walking session", "DS/");
+      expect_walk("young order of the walking session", '{'hD1});
+      expect_summary("young order of the walking session", RSN_MASS_CANCEL, 0, 1, 0, 0);
+      mass_seq = last_seq;
+      add(0, 2, 1, Buy, ORD_IOC, 'hF9, price_of(1, 300), 20);
+      due = due_ts(t, 3000);
+      expect_true(due_ts(t + 20, 3000) == due, "both cancels due in one bucket");
+      time_event(due);
+      expect_kinds("both deferred cancels late", "ZZ/");
+      expect_fire("cancel message first", 0, 'hE1, 1, due, cancel_seq);
+      rec = last_rpt(0);
+      expect_true(rec.lane == 1 && rec.session == 3 && rec.instrument == 1 && rec.side == Sell,
+                  "DEFER_LATE of the message names its lane and session");
+      expect_fire("walk second", 1, 'hD1, 1, due, mass_seq);
+      rec = last_rpt(1);
+      expect_true(rec.lane == 1 && rec.session == 2 && rec.instrument == 1 && rec.side == Sell,
+                  "DEFER_LATE of the walk names the order's lane and session");
+      cancel(0, 2, 1, Sell, 'hF1);
+      expect_kinds("order of another lane stays", "X/L");
+      check_state("walk keys");
+    endtask
+
     // A session holds every handle but one on instrument 0 and one order on instrument 1 (DR-12).
     task test_dr12();
       longint unsigned mass_seq;
@@ -4397,6 +4455,7 @@ package amp_book_pkg;
         "stp": test_stp();
         "stp_rate": test_stp_rate();
         "walks": test_walks();
+        "walk_keys": test_walk_keys();
         "dr12": test_dr12();
         "random_walks": test_random_walks("busy");
         "random_walks_fast": test_random_walks("fast");

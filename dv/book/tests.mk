@@ -153,6 +153,11 @@ book_walks_TOP  := amp_book_tb
 book_walks_F    := dv/book/book_tb.f
 book_walks_ARGS := +seed=38 +test=walks
 
+TESTS += book_walk_keys
+book_walk_keys_TOP  := amp_book_tb
+book_walk_keys_F    := dv/book/book_tb.f
+book_walk_keys_ARGS := +seed=46 +test=walk_keys
+
 TESTS += book_dr12
 book_dr12_TOP  := amp_book_tb
 book_dr12_F    := dv/book/book_tb.f
