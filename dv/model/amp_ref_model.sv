@@ -476,6 +476,7 @@ package amp_ref_model_pkg;
     longint unsigned dir_moves;
     int next_handle;
     amp_deferral wheel[$];  // in deferral order
+    int wheel_peak;  // most deferred cancels waiting at once
     longint unsigned engine_ts;  // time of the previous event
     longint unsigned message_ts;  // time of the last message event, for MRT in an uncross
     bit uncross_filled;
@@ -538,6 +539,7 @@ package amp_ref_model_pkg;
       dir_moves   = 0;
       next_handle = 0;
       wheel.delete();
+      wheel_peak = 0;
       engine_ts = 0;
       message_ts = 0;
       loose_ts = 0;
@@ -1359,6 +1361,7 @@ package amp_ref_model_pkg;
       entry.due   = (eligible_ts + (longint'(1) << bucket_shift) - 1) >> bucket_shift;
       entry.seq   = ev.seq;
       wheel.push_back(entry);
+      if (wheel.size() > wheel_peak) wheel_peak = wheel.size();
       order.cancel_pending = 1;
       rec.qty = order.leaves();
       rec.leaves = 0;

@@ -33,6 +33,7 @@ package amp_top_env_pkg;
 
     // gateway knobs
     bit gw_hold;  // no frame starts
+    bit traffic_paused[NumLanes];  // random traffic leaves the lane alone
     bit heartbeat_enable[NumLanes];
     int heartbeat_interval;
     int beat_gap_percent[NumLanes];
@@ -925,6 +926,7 @@ package amp_top_env_pkg;
     // -------------------------------------------------------------------------
     `include "amp_top_tests.svh"
     `include "amp_top_csr_tests.svh"
+    `include "amp_top_mrt_tests.svh"
 
     // -------------------------------------------------------------------------
     // START
@@ -950,6 +952,7 @@ package amp_top_env_pkg;
       stall_max = 64;
       record_reports = 0;
       gw_hold = 0;
+      foreach (traffic_paused[l]) traffic_paused[l] = 0;
       models_reset();
     endfunction
 
@@ -989,6 +992,7 @@ package amp_top_env_pkg;
         time_keeper();
       join_none
       if (is_register_test(test_name)) run_register_test(test_name);
+      else if (is_mrt_test(test_name)) run_mrt_test(test_name);
       else run_test(test_name);
       finish_test();
     endtask

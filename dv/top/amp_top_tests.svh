@@ -624,7 +624,7 @@ task random_traffic(amp_random_flow flow, int frames, amp_rng rng);
   int sent = 0;
   while (sent < frames) begin
     for (int l = 0; l < NumLanes; l++) begin
-      if (gw_queue[l].size() < 3 && sent < frames) begin
+      if (gw_queue[l].size() < 3 && sent < frames && !traffic_paused[l]) begin
         amp_frame frame = flow.next(l);
         frame.gap_before = rng.chance(50) ? 0 : rng.range(1, 40);
         gw_queue[l].push_back(frame);

@@ -264,3 +264,43 @@ TESTS += top_auction_random_seed2
 top_auction_random_seed2_TOP  := amp_top_tb
 top_auction_random_seed2_F    := dv/top/top_tb.f
 top_auction_random_seed2_ARGS := +seed=2 +test=auction_random
+
+TESTS += top_mrt_bucket_edges
+top_mrt_bucket_edges_TOP  := amp_top_tb
+top_mrt_bucket_edges_F    := dv/top/top_tb.f
+top_mrt_bucket_edges_ARGS := +seed=1 +test=mrt_bucket_edges
+
+TESTS += top_defer_commit
+top_defer_commit_TOP  := amp_top_tb
+top_defer_commit_F    := dv/top/top_tb.f
+top_defer_commit_ARGS := +seed=1 +test=defer_commit
+
+TESTS += top_defer_quiet
+top_defer_quiet_TOP  := amp_top_tb
+top_defer_quiet_F    := dv/top/top_tb.f
+top_defer_quiet_ARGS := +seed=1 +test=defer_quiet
+
+TESTS += top_mass_wheel_edge
+top_mass_wheel_edge_TOP  := amp_top_tb
+top_mass_wheel_edge_F    := dv/top/top_tb.f
+top_mass_wheel_edge_ARGS := +seed=1 +test=mass_wheel_edge
+
+TESTS += top_stp_replace_edge
+top_stp_replace_edge_TOP  := amp_top_tb
+top_stp_replace_edge_F    := dv/top/top_tb.f
+top_stp_replace_edge_ARGS := +seed=1 +test=stp_replace_edge
+
+TESTS += top_random_defer_long
+top_random_defer_long_TOP  := amp_top_tb
+top_random_defer_long_F    := dv/top/top_tb.f
+top_random_defer_long_ARGS := +seed=1 +test=random_defer_long
+
+TESTS += top_random_defer_long_seed2
+top_random_defer_long_seed2_TOP  := amp_top_tb
+top_random_defer_long_seed2_F    := dv/top/top_tb.f
+top_random_defer_long_seed2_ARGS := +seed=2 +test=random_defer_long
+
+TESTS += top_random_defer_long_seed3
+top_random_defer_long_seed3_TOP  := amp_top_tb
+top_random_defer_long_seed3_F    := dv/top/top_tb.f
+top_random_defer_long_seed3_ARGS := +seed=3 +test=random_defer_long
