@@ -239,6 +239,7 @@ package amp_tb_pkg;
     int unsigned max_qty;
     int corrupt_percent;
     int mass_percent;
+    int young_percent;  // cancels and replaces that name the session's newest order
     int quantum;
     int spread;  // ticks either side of the middle of the band
     int sessions[NumLanes][$];  // sessions a lane sends on
@@ -255,6 +256,7 @@ package amp_tb_pkg;
       max_qty = 1000;
       corrupt_percent = 0;
       mass_percent = 0;
+      young_percent = 0;
       quantum = 20;
       spread = 4;
       foreach (next_coid[l]) next_coid[l] = 64'h1000 * (l + 1);
@@ -306,6 +308,7 @@ package amp_tb_pkg;
         end
       end else begin
         int pick = rng.below(recent[key].size());
+        if (young_percent != 0 && rng.chance(young_percent)) pick = recent[key].size() - 1;
         order = recent[key][pick];
         fields.coid = order.coid;
         fields.instrument = byte'(order.instrument);

@@ -70,6 +70,8 @@ package amp_top_env_pkg;
     // releasable point as the time keeper sees it
     longint unsigned point_bucket;
     longint unsigned point_moved_cycle;
+    longint unsigned point_value;
+    longint unsigned point_value_cycle;
 
     // -------------------------------------------------------------------------
     // ERRORS AND END OF TEST
@@ -430,13 +432,19 @@ package amp_top_env_pkg;
           point_bucket = point >> model.bucket_shift;
           point_moved_cycle = vif.cycle;
         end
+        if (point != point_value) begin
+          point_value = point;
+          point_value_cycle = vif.cycle;
+        end
         void'(model.time_point(point));
       end
     endtask
 
     // While cancels wait in the wheel, an admin command that meets a time event could take
     // either place in the design. The push therefore waits until the point has stayed in its
-    // bucket for a while and is not near the next boundary.
+    // bucket for a while and is not near the next boundary. With the gateways held, a point
+    // that only the watermarks hold below the time bus can no longer move, so it may also
+    // settle near a boundary.
     task settle_time();
       longint unsigned size;
       int count = 0;
@@ -444,8 +452,8 @@ package amp_top_env_pkg;
       size = longint'(1) << model.bucket_shift;
       if (size <= 2 * BucketGuardNs)
         tb_error($sformatf("buckets of %0d ns are too short to place an admin command", size));
-      while (vif.cycle < point_moved_cycle + PointSettleCycles ||
-             releasable_point() % size + BucketGuardNs >= size) begin
+      while ((vif.cycle < point_moved_cycle + PointSettleCycles ||
+              releasable_point() % size + BucketGuardNs >= size) && !point_held()) begin
         @(posedge vif.clk);
         if (++count > 100_000) begin
           tb_error("the releasable point never settled");
@@ -453,6 +461,11 @@ package amp_top_env_pkg;
         end
       end
     endtask
+
+    function bit point_held();
+      return gw_hold && lanes_quiet_frames() && vif.cycle >= point_value_cycle + PointSettleCycles &&
+          point_value + hold_ns + BucketGuardNs < vif.tod;
+    endfunction
 
     // Drain the wheel by time events alone, then everything else.
     task drain_wheel(int limit = 2_000_000);

@@ -1,6 +1,6 @@
 function bit is_mrt_test(string name);
-  return name inside {"mrt_bucket_edges", "defer_commit", "defer_quiet", "mass_wheel_edge",
-                      "stp_replace_edge", "random_defer_long"};
+  return name inside {"mrt_bucket_edges", "defer_commit", "defer_quiet", "defer_jump_wrap",
+                      "mass_wheel_edge", "stp_replace_edge", "random_defer_long"};
 endfunction
 
 task run_mrt_test(string name);
@@ -8,6 +8,7 @@ task run_mrt_test(string name);
     "mrt_bucket_edges": test_mrt_bucket_edges();
     "defer_commit": test_defer_commit();
     "defer_quiet": test_defer_quiet();
+    "defer_jump_wrap": test_defer_jump_wrap();
     "mass_wheel_edge": test_mass_wheel_edge();
     "stp_replace_edge": test_stp_replace_edge();
     "random_defer_long": test_random_defer_long();
@@ -337,6 +338,65 @@ task test_defer_quiet();
 endtask
 
 // ---------------------------------------------------------------------------
+// JUMPS ACROSS A WHEEL TURN
+// ---------------------------------------------------------------------------
+// A message on lane 0 with a heartbeat of the same time on every other lane, so that with
+// the lanes otherwise silent no time event can run ahead of it.
+task send_stepped(msg_fields_t fields, longint unsigned ts);
+  void'(send_at(0, fields, ts));
+  for (int l = 1; l < NumLanes; l++) void'(send_at(l, heartbeat_fields(), ts));
+endtask
+
+// Five cancels deferred in bucket k+1 fall due in buckets k+3 (E), k+6 (B), k+16 (D then C)
+// and k+17 (A, in the slot of the bucket it was deferred in). One message then jumps to
+// bucket far (more than k+17) or to k+16 and on to k+17 one ns at a time around its start.
+task jump_round(longint unsigned far, longint unsigned coid);
+  longint unsigned size = bucket_size();
+  longint unsigned k;
+  longint unsigned start;
+  wait_released();
+  k = fresh_boundary(600) / size;
+  start = (k + 1) * size;
+  send_stepped(new_order(ORD_LIMIT, SIDE_BUY, 0, 1, coid + 3, 110, 10), k * size + 900);
+  send_stepped(new_order(ORD_LIMIT, SIDE_BUY, 0, 1, coid, 120, 10), start + 5);
+  send_stepped(new_order(ORD_LIMIT, SIDE_BUY, 1, 1, coid + 1, 120, 10), start + 20);
+  send_stepped(new_order(ORD_LIMIT, SIDE_BUY, 2, 1, coid + 2, 120, 10), start + 30);
+  send_stepped(new_order(ORD_LIMIT, SIDE_BUY, 3, 1, coid + 4, 120, 10), start + 50);
+  send_stepped(cancel_order(SIDE_BUY, 0, 1, coid + 3), start + 100);
+  send_stepped(cancel_order(SIDE_BUY, 0, 1, coid), start + 110);
+  send_stepped(cancel_order(SIDE_BUY, 1, 1, coid + 1), start + 120);
+  send_stepped(cancel_order(SIDE_BUY, 2, 1, coid + 2), start + 130);
+  send_stepped(cancel_order(SIDE_BUY, 3, 1, coid + 4), start + 140);
+  wait_released();
+  if (model.wheel.size() != 5) tb_error("jump wrap: the cancels were not all deferred");
+  if (far != 0) send_stepped(cancel_order(SIDE_BUY, 0, 1, coid + 9), (k + far) * size + 7);
+  else begin
+    send_stepped(cancel_order(SIDE_BUY, 0, 1, coid + 9), (k + 16) * size + 7);
+    send_stepped(cancel_order(SIDE_BUY, 0, 1, coid + 10), (k + 17) * size - 1);
+    send_stepped(cancel_order(SIDE_BUY, 0, 1, coid + 11), (k + 17) * size);
+  end
+  wait_released();
+endtask
+
+task test_defer_jump_wrap();
+  longint unsigned far[4] = '{0, 17, 18, 40};
+  feature_start();
+  open_instrument(0, defer_config(15 * 1024));
+  open_instrument(1, defer_config(4 * 1024));
+  open_instrument(2, defer_config(15 * 1024 - 600));
+  open_instrument(3, defer_config(1024));
+  foreach (heartbeat_enable[l]) heartbeat_enable[l] = 0;
+  while (!lanes_quiet()) @(posedge vif.clk);
+  foreach (far[r]) jump_round(far[r], 'h100 * (r + 1));
+  foreach (heartbeat_enable[l]) heartbeat_enable[l] = 1;
+  drain_wheel();
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "jump wrap");
+  if (model.resting_count() != 0) tb_error("jump wrap: orders left");
+  check_wheel_registers("jump wrap");
+  check_registers("jump wrap");
+endtask
+
+// ---------------------------------------------------------------------------
 // MASS CANCEL AGAINST A NEARLY FULL WHEEL
 // ---------------------------------------------------------------------------
 // Every lane but 3 parks 4,092 cancels on instrument 0 (fifteen buckets of 32,768 ns), which
@@ -518,6 +578,7 @@ task test_random_defer_long();
   open_instrument(5, stp_config(MRT_OFF, 0, STP_BOTH));
   flow.instruments = 6;
   flow.mass_percent = 3;
+  flow.young_percent = 40;
   flow.corrupt_percent = 5;
   foreach (beat_gap_percent[l]) beat_gap_percent[l] = 10;
   rpt_bp_mode = 1;

@@ -21,7 +21,9 @@ module amp_top_tb;
 
   // 2.5 ns a cycle, kept in whole ns as 2 and 3 in turn
   initial begin
-    top_if.tod   = TodStart;
+    longint unsigned tod_start;
+    if (!$value$plusargs("tod_start=%d", tod_start)) tod_start = TodStart;
+    top_if.tod   = tod_start;
     top_if.cycle = 0;
     forever begin
       @(posedge clk);

@@ -304,3 +304,18 @@ TESTS += top_random_defer_long_seed3
 top_random_defer_long_seed3_TOP  := amp_top_tb
 top_random_defer_long_seed3_F    := dv/top/top_tb.f
 top_random_defer_long_seed3_ARGS := +seed=3 +test=random_defer_long
+
+TESTS += top_defer_jump_wrap
+top_defer_jump_wrap_TOP  := amp_top_tb
+top_defer_jump_wrap_F    := dv/top/top_tb.f
+top_defer_jump_wrap_ARGS := +seed=1 +test=defer_jump_wrap
+
+TESTS += top_random_defer_long_wrap
+top_random_defer_long_wrap_TOP  := amp_top_tb
+top_random_defer_long_wrap_F    := dv/top/top_tb.f
+top_random_defer_long_wrap_ARGS := +seed=4 +test=random_defer_long +tod_start=4294867296
+
+TESTS += top_mrt_bucket_edges_wrap
+top_mrt_bucket_edges_wrap_TOP  := amp_top_tb
+top_mrt_bucket_edges_wrap_F    := dv/top/top_tb.f
+top_mrt_bucket_edges_wrap_ARGS := +seed=1 +test=mrt_bucket_edges +tod_start=4294767296
