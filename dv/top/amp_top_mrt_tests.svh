@@ -1,16 +1,19 @@
 function bit is_mrt_test(string name);
-  return name inside {"mrt_bucket_edges", "defer_commit", "defer_quiet", "defer_jump_wrap",
-                      "mass_wheel_edge", "stp_replace_edge", "random_defer_long"};
+  return name inside {"mrt_bucket_edges", "mrt_idle_levels", "defer_commit", "defer_quiet",
+                      "defer_jump_wrap", "mass_wheel_edge", "stp_replace_edge", "stp_uncross_edge",
+                      "random_defer_long"};
 endfunction
 
 task run_mrt_test(string name);
   case (name)
     "mrt_bucket_edges": test_mrt_bucket_edges();
+    "mrt_idle_levels": test_mrt_idle_levels();
     "defer_commit": test_defer_commit();
     "defer_quiet": test_defer_quiet();
     "defer_jump_wrap": test_defer_jump_wrap();
     "mass_wheel_edge": test_mass_wheel_edge();
     "stp_replace_edge": test_stp_replace_edge();
+    "stp_uncross_edge": test_stp_uncross_edge();
     "random_defer_long": test_random_defer_long();
     default: tb_error($sformatf("no MRT test named %s", name));
   endcase
@@ -45,6 +48,11 @@ task cancel_resting();
     ));
   drain();
 endtask
+
+// Directed tests keep every lane's timestamps rising, so a lane reject means a broken case.
+function void expect_no_lane_rejects(string label);
+  if (lane_rejects_seen != 0) tb_error($sformatf("%s: %0d lane rejects", label, lane_rejects_seen));
+endfunction
 
 // ---------------------------------------------------------------------------
 // DWELL AT BUCKET EDGES
@@ -149,7 +157,72 @@ task test_mrt_bucket_edges();
   expect_seen(RPT_CANCELLED, RSN_DEFERRED, "bucket edges");
   expect_seen(RPT_DEFER_LATE, 0, "bucket edges");
   if (model.resting_count() != 0) tb_error("bucket edges: orders left");
+  expect_no_lane_rejects("bucket edges");
   check_registers("bucket edges");
+endtask
+
+// ---------------------------------------------------------------------------
+// LEVELS LEFT ALONE FOR MANY BUCKETS
+// ---------------------------------------------------------------------------
+localparam int IdleGaps = 12;
+
+// Instrument i (STP cancel resting, MRT defer, two-bucket dwell) rests X (account 11), W
+// (account 11) and V (account 22) and sees nothing more for gap buckets. Instruments from
+// IdleGaps up also take an order of lane 3 (account 22) on X's level one bucket before the
+// end of the gap. Then an IOC of account 11 meets X, W is cancelled and V reduced.
+task idle_round(int shift, ref longint unsigned coid);
+  int gaps[IdleGaps] = '{1, 2, 3, 14, 15, 16, 17, 18, 31, 32, 33, 48};
+  longint unsigned size;
+  longint unsigned t;
+  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, shift);
+  size = bucket_size();
+  for (int i = 0; i < 2 * IdleGaps; i++)
+    open_instrument(i, stp_config(MRT_DEFER, 2 * int'(size), STP_RESTING));
+  t = fresh_boundary(600) + size / 2;
+  for (int i = 0; i < 2 * IdleGaps; i++) begin
+    void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, i, 1, coid + 16 * i, 120, 10), t + i));
+    void'(send_at(2, new_order(ORD_LIMIT, SIDE_BUY, i, 3, coid + 16 * i + 1, 115, 10), t + i));
+    void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, i, 2, coid + 16 * i + 2, 110, 20), t + i));
+  end
+  for (int g = 1; g <= gaps[IdleGaps-1]; g++) begin
+    for (int i = IdleGaps; i < 2 * IdleGaps; i++)
+    if (gaps[i%IdleGaps] == g)
+      void'(send_at(
+          3,
+          new_order(
+              ORD_LIMIT, SIDE_BUY, i, 1, coid + 16 * i + 3, 120, 10
+          ),
+          t + (g - 1) * size + i
+      ));
+    for (int i = 0; i < 2 * IdleGaps; i++)
+    if (gaps[i%IdleGaps] == g)
+      void'(send_at(
+          2, new_order(ORD_IOC, SIDE_SELL, i, 3, coid + 16 * i + 4, 120, 10), t + g * size + i
+      ));
+    for (int i = 0; i < 2 * IdleGaps; i++)
+    if (gaps[i%IdleGaps] == g) begin
+      longint unsigned at = t + g * size + 2 * IdleGaps + i;
+      void'(send_at(2, cancel_order(SIDE_BUY, i, 3, coid + 16 * i + 1), at));
+      void'(send_at(1, replace_order(SIDE_BUY, i, 2, coid + 16 * i + 2, 110, 10), at));
+    end
+  end
+  coid += 16 * 2 * IdleGaps;
+  drain_wheel();
+  for (int i = 0; i < 2 * IdleGaps; i++) admin(ADM_STATE, i, TS_HALTED, 0, 0, 0, 0, 1);
+endtask
+
+task test_mrt_idle_levels();
+  longint unsigned coid = 'h1000;
+  feature_start();
+  open_session(3, 1, 22);
+  idle_round(10, coid);
+  idle_round(6, coid);
+  idle_round(8, coid);
+  expect_reason(RSN_STP, "idle levels");
+  expect_seen(RPT_DEFERRED, 0, "idle levels");
+  check_wheel_registers("idle levels");
+  expect_no_lane_rejects("idle levels");
+  check_registers("idle levels");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -237,6 +310,7 @@ task test_defer_commit();
   if (model.resting_count() != 0) tb_error("defer commit: orders left");
   expect_reason(RSN_CANCEL_PENDING, "defer commit");
   expect_seen(RPT_DEFERRED, RSN_MASS_CANCEL, "defer commit");
+  expect_no_lane_rejects("defer commit");
   check_registers("defer commit");
 endtask
 
@@ -334,6 +408,7 @@ task test_defer_quiet();
   expect_reason(RSN_PURGE, "quiet");
   if (model.resting_count() != 0) tb_error("quiet: orders left");
   check_wheel_registers("quiet");
+  expect_no_lane_rejects("quiet");
   check_registers("quiet");
 endtask
 
@@ -393,6 +468,7 @@ task test_defer_jump_wrap();
   expect_seen(RPT_CANCELLED, RSN_DEFERRED, "jump wrap");
   if (model.resting_count() != 0) tb_error("jump wrap: orders left");
   check_wheel_registers("jump wrap");
+  expect_no_lane_rejects("jump wrap");
   check_registers("jump wrap");
 endtask
 
@@ -474,6 +550,7 @@ task test_mass_wheel_edge();
   expect_seen(RPT_DEFER_LATE, 0, "mass wheel");
   if (model.resting_count() != 0) tb_error("mass wheel: orders left");
   check_wheel_registers("mass wheel");
+  expect_no_lane_rejects("mass wheel");
   check_registers("mass wheel");
 endtask
 
@@ -489,7 +566,7 @@ task stp_edge_case(int instrument, int kind, int delta, int unsigned dwell, long
   longint unsigned event_ts;
   wait_released();
   t = fresh_time(300);
-  event_ts = t + 10 + dwell + delta;
+  event_ts = t + 10 + dwell + longint'(delta);
   void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, instrument, 1, coid, 130, 30), t));
   void'(send_at(2, new_order(ORD_LIMIT, SIDE_SELL, instrument, 3, coid + 1, 150, 10), t + 10));
   void'(send_at(3, new_order(ORD_LIMIT, SIDE_SELL, instrument, 1, coid + 2, 155, 10), t + 10));
@@ -527,7 +604,59 @@ task test_stp_replace_edge();
   expect_reason(RSN_STP, "stp edge");
   expect_reason(RSN_FOK_KILL, "stp edge");
   if (model.resting_count() != 0) tb_error("stp edge: orders left");
+  expect_no_lane_rejects("stp edge");
   check_registers("stp edge");
+endtask
+
+// ---------------------------------------------------------------------------
+// STP IN AN UNCROSS AT THE DWELL EDGE
+// ---------------------------------------------------------------------------
+// In call auction lane 0 rests bid X and lane 2 the later ask Y, both of account 11, one ns
+// apart, with an ask of account 22 behind Y. The last message before the STATE command comes
+// when Y is two ns short of its dwell, one short or exactly at it. It is a new order on
+// instrument 40 or a rejected cancel. An admin event and several buckets of time events then
+// pass before the uncross, and none of them may move the time of the eligibility test.
+task test_stp_uncross_edge();
+  localparam int Dwell = 2000;
+  stp_mode_e modes[3] = '{STP_RESTING, STP_AGGRESSOR, STP_BOTH};
+  longint unsigned coid = 'h100;
+  int instrument = 0;
+  feature_start();
+  open_session(3, 1, 33);
+  open_instrument(40, default_config());
+  for (int mrt = MRT_REJECT; mrt <= MRT_DEFER; mrt++)
+    foreach (modes[m])
+      for (int delta = -2; delta <= 0; delta++)
+        for (int last = 0; last < 2; last++) begin
+          longint unsigned t;
+          longint unsigned message_ts;
+          shadow_write(instrument, stp_config(mrt, Dwell, modes[m]));
+          admin(ADM_COMMIT, instrument);
+          admin(ADM_STATE, instrument, TS_AUCTION);
+          t = fresh_time(300);
+          message_ts = t + 1 + Dwell + longint'(delta);
+          void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, instrument, 1, coid, 150, 10), t));
+          void'(send_at(
+              2, new_order(ORD_LIMIT, SIDE_SELL, instrument, 3, coid + 1, 150, 10), t + 1
+          ));
+          void'(send_at(
+              1, new_order(ORD_LIMIT, SIDE_SELL, instrument, 2, coid + 2, 150, 10), t + 2
+          ));
+          if (last == 0)
+            void'(send_at(3, new_order(ORD_LIMIT, SIDE_BUY, 40, 1, coid + 3, 100, 10), message_ts));
+          else void'(send_at(3, cancel_order(SIDE_BUY, 40, 1, coid + 4), message_ts));
+          admin(ADM_SESSION_UP, 0, 0, 3, 2);
+          wait_ns(3 * bucket_size());
+          admin(ADM_STATE, instrument, TS_CONTINUOUS);
+          admin(ADM_STATE, instrument, TS_HALTED, 0, 0, 0, 0, 1);
+          coid += 8;
+          instrument++;
+        end
+  admin(ADM_STATE, 40, TS_HALTED, 0, 0, 0, 0, 1);
+  expect_reason(RSN_STP, "stp uncross edge");
+  if (model.resting_count() != 0) tb_error("stp uncross edge: orders left");
+  expect_no_lane_rejects("stp uncross edge");
+  check_registers("stp uncross edge");
 endtask
 
 // ---------------------------------------------------------------------------

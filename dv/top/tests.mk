@@ -319,3 +319,13 @@ TESTS += top_mrt_bucket_edges_wrap
 top_mrt_bucket_edges_wrap_TOP  := amp_top_tb
 top_mrt_bucket_edges_wrap_F    := dv/top/top_tb.f
 top_mrt_bucket_edges_wrap_ARGS := +seed=1 +test=mrt_bucket_edges +tod_start=4294767296
+
+TESTS += top_mrt_idle_levels
+top_mrt_idle_levels_TOP  := amp_top_tb
+top_mrt_idle_levels_F    := dv/top/top_tb.f
+top_mrt_idle_levels_ARGS := +seed=1 +test=mrt_idle_levels
+
+TESTS += top_stp_uncross_edge
+top_stp_uncross_edge_TOP  := amp_top_tb
+top_stp_uncross_edge_F    := dv/top/top_tb.f
+top_stp_uncross_edge_ARGS := +seed=1 +test=stp_uncross_edge
