@@ -1,6 +1,6 @@
 function bit is_mrt_test(string name);
   return name inside {"mrt_bucket_edges", "mrt_idle_levels", "defer_commit", "defer_quiet",
-                      "defer_jump_wrap", "mass_wheel_edge", "stp_replace_edge", "stp_uncross_edge",
+                      "defer_jump_wrap", "defer_replace", "mass_wheel_edge", "stp_replace_edge", "stp_uncross_edge",
                       "random_defer_long"};
 endfunction
 
@@ -11,6 +11,7 @@ task run_mrt_test(string name);
     "defer_commit": test_defer_commit();
     "defer_quiet": test_defer_quiet();
     "defer_jump_wrap": test_defer_jump_wrap();
+    "defer_replace": test_defer_replace();
     "mass_wheel_edge": test_mass_wheel_edge();
     "stp_replace_edge": test_stp_replace_edge();
     "stp_uncross_edge": test_stp_uncross_edge();
@@ -470,6 +471,65 @@ task test_defer_jump_wrap();
   check_wheel_registers("jump wrap");
   expect_no_lane_rejects("jump wrap");
   check_registers("jump wrap");
+endtask
+
+// ---------------------------------------------------------------------------
+// REPLACES AND THE ENTRY TIME
+// ---------------------------------------------------------------------------
+// Lane 0 enters A to G at t on instrument 0 (defer) and H on instrument 1 (reject), all with
+// a dwell of 2,000 ns and STP cancel resting. At t + 2,000 A moves price, B is reduced in
+// place, C grows and D is replaced unchanged, so A, C and D restart their dwell and B keeps
+// it. Cancels, a mass cancel and crossing orders of account 11 then test each order's age
+// at and one ns around both dwells. A session down with cancel ends the session, whose walk
+// keeps the order of the new-order messages.
+task test_defer_replace();
+  localparam int Dwell = 2000;
+  longint unsigned t;
+  longint unsigned again;
+  feature_start();
+  open_instrument(0, stp_config(MRT_DEFER, Dwell, STP_RESTING));
+  open_instrument(1, stp_config(MRT_REJECT, Dwell, STP_RESTING));
+  t = fresh_boundary(600) + 300;
+  again = t + Dwell;
+  for (int k = 0; k < 7; k++)
+    void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA0 + k, 120 - 5 * (k % 3), 20), t + k));
+  void'(send_at(0, new_order(ORD_LIMIT, SIDE_BUY, 1, 1, 'hA7, 120, 20), t + 7));
+
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA0, 105, 20), again));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA1, 115, 10), again + 1));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA2, 110, 30), again + 2));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA3, 120, 20), again + 3));
+  void'(send_at(0, replace_order(SIDE_BUY, 1, 1, 'hA7, 125, 20), again + 7));
+
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA1), again + 10));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA0), again + Dwell - 1));
+  void'(send_at(0, cancel_order(SIDE_BUY, 0, 1, 'hA2), again + Dwell + 1));
+  void'(send_at(0, cancel_order(SIDE_BUY, 1, 1, 'hA7), again + Dwell + 6));
+  void'(send_at(0, cancel_order(SIDE_BUY, 1, 1, 'hA7), again + Dwell + 7));
+
+  // D at 120 meets a sell of account 11 one ns before its new dwell ends, E at 120 after
+  void'(send_at(2, new_order(ORD_IOC, SIDE_SELL, 0, 3, 'hC0, 120, 10), again + Dwell + 2));
+  void'(send_at(2, new_order(ORD_IOC, SIDE_SELL, 0, 3, 'hC1, 120, 40), again + Dwell + 3));
+  drain_wheel();
+
+  // the mass cancel and the session walk, after another round of replaces
+  t = fresh_time(300) + 2 * Dwell;
+  for (int k = 0; k < 4; k++)
+    void'(send_at(0, new_order(ORD_LIMIT, SIDE_SELL, 1, 1, 'hB0 + k, 180, 20), t - 2 * Dwell + k));
+  void'(send_at(0, replace_order(SIDE_SELL, 1, 1, 'hB0, 185, 20), t - Dwell + 4));
+  void'(send_at(0, replace_order(SIDE_SELL, 1, 1, 'hB2, 180, 30), t - Dwell + 5));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA4, 100, 20), t));
+  void'(send_at(0, mass_cancel(SIDE_BOTH, 0, 1), t + Dwell - 1));
+  void'(send_at(0, replace_order(SIDE_BUY, 0, 1, 'hA5, 130, 20), t + Dwell + 10));
+  wait_released();
+  admin(ADM_SESSION_DOWN, 0, 0, 0, 1, 0, 1);
+  admin(ADM_SESSION_UP, 0, 0, 0, 1);
+  drain_wheel();
+  expect_seen(RPT_DEFER_LATE, 0, "defer replace");
+  expect_reason(RSN_STP, "defer replace");
+  if (model.resting_count() != 0) tb_error("defer replace: orders left");
+  expect_no_lane_rejects("defer replace");
+  check_registers("defer replace");
 endtask
 
 // ---------------------------------------------------------------------------

@@ -329,3 +329,8 @@ TESTS += top_stp_uncross_edge
 top_stp_uncross_edge_TOP  := amp_top_tb
 top_stp_uncross_edge_F    := dv/top/top_tb.f
 top_stp_uncross_edge_ARGS := +seed=1 +test=stp_uncross_edge
+
+TESTS += top_defer_replace
+top_defer_replace_TOP  := amp_top_tb
+top_defer_replace_F    := dv/top/top_tb.f
+top_defer_replace_ARGS := +seed=1 +test=defer_replace
