@@ -91,7 +91,7 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (53)
+     - ``top_*`` (67)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument
@@ -101,7 +101,7 @@ Areas
        session down and purge in mid-traffic, a call auction beside continuous
        trading, every state transition with and without purge, reset during an
        uncross, and random traffic with defer mode, STP, mass cancels and
-       auctions
+       auctions, with the edges of minimum resting time in the set below
    * - proofs
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes, the book
@@ -110,6 +110,76 @@ Areas
    * - mutants
      - ``make mutants``
      - 40 deliberate one-line faults, each caught by its named test
+
+Minimum resting time at the top level
+=====================================
+
+These tests send messages with chosen timestamps, so that each cancel, replace
+and crossing order lands at a known distance from its dwell and from a bucket
+boundary. Reports and market data are compared with the reference model as in
+every top-level test. The directed tests also fail on any lane reject, because
+a rejected frame would silently drop its case. Where a test reads
+``WHEEL_STATUS`` and ``WHEEL_HIGH_WATER``, it waits for the reports of every
+event first and reads only while no deferred cancel can fall due.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it shows
+   * - ``top_mrt_bucket_edges``
+     - dwells of one bucket, of two buckets and one ns either side, and of
+       fifteen buckets, at bucket shifts 10, 12, 8, 6 and 9. Orders enter on a
+       boundary, one ns after it, mid-bucket and one ns before the next. Cancels
+       and replaces come one ns before the dwell, at it and one ns after, and
+       unknown IDs probe the last ns before the due bucket and its first. The
+       shift is refused with DWELL_TOO_LONG and WHEEL_NOT_EMPTY on the way.
+   * - ``top_mrt_bucket_edges_wrap``
+     - the same, with the time bus starting 200 µs below 2^32 ns
+   * - ``top_mrt_idle_levels``
+     - STP, cancels and replaces of orders whose level saw nothing for 1 to 48
+       buckets, with and without an order added there one bucket before, at
+       shifts 10, 6 and 8
+   * - ``top_defer_commit``
+     - commits of three, fifteen and twelve buckets, of MRT off and of reject
+       mode while cancels wait. A cancel is deferred while halted, a cancel
+       deferred later under a shorter dwell falls due first, and a mass cancel
+       judges each order by the dwell live at its event.
+   * - ``top_defer_quiet``
+     - drains by time events alone. Nothing falls due while every lane is
+       silent, or while one silent lane holds the point back, also across an
+       admin event. That lane's death with cancel-on-disconnect cancels its
+       orders ahead of the time event, so its deferrals give DEFER_LATE. A
+       purge and a session down meet waiting cancels.
+   * - ``top_defer_jump_wrap``
+     - with the lanes silent, one message jumps 16 buckets and then one ns
+       either side of 17, or straight to 17, 18 and 40 buckets, past cancels due
+       in the slot of the bucket they were deferred in
+   * - ``top_defer_replace``
+     - replaces that move, grow, stay the same or reduce in place, followed by
+       cancels, crossing orders of the same account, a mass cancel and a session
+       walk at and around the old and the new dwell
+   * - ``top_mass_wheel_edge``
+     - 4,092 waiting cancels, then a mass cancel over eligible, young, pending
+       and reject-mode orders that fills the wheel, WHEEL_FULL, and a later mass
+       cancel with four places for five young orders
+   * - ``top_stp_replace_edge``
+     - every STP mode, in reject and in defer mode, against an order of the same
+       account one ns before, at and one ns after its dwell, met by a replace
+       that re-enters, by a new limit order and by a FOK
+   * - ``top_stp_uncross_edge``
+     - STP in an uncross in modes cancel resting, cancel aggressor and cancel
+       both, with the last message event (accepted or rejected) two, one or
+       zero ns before the later order's dwell, followed by an admin event and
+       time events before the STATE command
+   * - ``top_random_defer_long`` (seeds 1 to 3), ``top_random_defer_long_wrap``
+     - 8,000 frames with defer and reject mode at dwells at and one ns either
+       side of one and two buckets of 512 or 1,024 ns, STP on five of six
+       instruments, cancels aimed at the newest order, mass cancels, session
+       downs, lane deaths with cancel-on-disconnect, purges, call auctions, 5%
+       corrupted frames and backpressure on both streams. The wrap run starts
+       100 µs below 2^32 ns.
 
 Proofs
 ======

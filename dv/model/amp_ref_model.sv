@@ -491,6 +491,7 @@ package amp_ref_model_pkg;
     longint unsigned lane_rejects[NumLanes];
     longint unsigned reason_count[int];  // every reject and cancel reason given
     longint unsigned reject_count[int];  // lane, late and engine rejects only
+    longint unsigned report_tally[int];  // engine reports by type * 256 + reason
     int last_commit_status;
     int last_commit_instrument;
 
@@ -548,6 +549,7 @@ package amp_ref_model_pkg;
       fills_done = 0;
       reason_count.delete();
       reject_count.delete();
+      report_tally.delete();
       last_commit_status = 0;
       last_commit_instrument = 0;
     endfunction
@@ -703,6 +705,11 @@ package amp_ref_model_pkg;
     function void count_reject(int reason);
       if (!reject_count.exists(reason)) reject_count[reason] = 0;
       reject_count[reason]++;
+    endfunction
+
+    function longint unsigned tally(report_type_e rtype, int reason);
+      int key = int'(rtype) * 256 + reason;
+      return report_tally.exists(key) ? report_tally[key] : 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1038,9 +1045,13 @@ package amp_ref_model_pkg;
 
     // report builders
     function void push_report(rpt_rec_t rec);
+      int key;
       rpt_seq++;
       rec.stream_seq = rpt_seq;
       if (rec.reason != 0) count_reason(rec.reason);
+      key = int'(rec.rtype) * 256 + rec.reason;
+      if (!report_tally.exists(key)) report_tally[key] = 0;
+      report_tally[key]++;
       exp_rpt.push_back(rec);
       if (verbose) $display("model: report %s", rpt_string(rec));
     endfunction

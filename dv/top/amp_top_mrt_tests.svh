@@ -24,7 +24,8 @@ endtask
 // WHEEL REGISTERS
 // ---------------------------------------------------------------------------
 // Read only while no deferred cancel can fall due, since the model counts by events. The
-// reports of every event come out first.
+// reports of every event come out first. The cancel counters are held to the reports the
+// model gave.
 task check_wheel_registers(string label);
   logic [31:0] value;
   while (!expectations_empty()) @(posedge vif.clk);
@@ -37,6 +38,24 @@ task check_wheel_registers(string label);
   if (value[15:0] != 16'(model.wheel_peak))
     tb_error($sformatf(
              "%s: WHEEL_HIGH_WATER %0d, expected %0d", label, value[15:0], model.wheel_peak));
+  check_counter(label, "DEFERRED_COUNT", RegDeferredCountLow, model.tally(RPT_DEFERRED, 0
+                ) + model.tally(RPT_DEFERRED, RSN_MASS_CANCEL));
+  check_counter(label, "FIRED_COUNT", RegFiredCountLow, model.tally(RPT_CANCELLED, RSN_DEFERRED));
+  check_counter(label, "FIRE_LATE_COUNT", RegFireLateCountLow, model.tally(RPT_DEFER_LATE, 0));
+  check_counter(label, "STP_CANCEL_COUNT", RegStpCancelCountLow, model.tally(RPT_CANCELLED, RSN_STP
+                ));
+  check_counter(label, "MASS_CANCEL_COUNT", RegMassCancelCountLow, model.tally(
+                RPT_MASS_SUMMARY, RSN_MASS_CANCEL));
+endtask
+
+task check_counter(string label, string name, logic [AxilAddrWidth-1:0] low_address,
+                   longint unsigned expected);
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read(low_address, low);
+  reg_read(low_address + 4, high);
+  if ({high, low} != expected)
+    tb_error($sformatf("%s: %s %0d, expected %0d", label, name, {high, low}, expected));
 endtask
 
 // a cancel of every order the model has resting, by its own lane
@@ -665,6 +684,7 @@ task test_stp_replace_edge();
   expect_reason(RSN_FOK_KILL, "stp edge");
   if (model.resting_count() != 0) tb_error("stp edge: orders left");
   expect_no_lane_rejects("stp edge");
+  check_wheel_registers("stp edge");
   check_registers("stp edge");
 endtask
 
@@ -716,6 +736,7 @@ task test_stp_uncross_edge();
   expect_reason(RSN_STP, "stp uncross edge");
   if (model.resting_count() != 0) tb_error("stp uncross edge: orders left");
   expect_no_lane_rejects("stp uncross edge");
+  check_wheel_registers("stp uncross edge");
   check_registers("stp uncross edge");
 endtask
 
