@@ -91,7 +91,7 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (67)
+     - ``top_*`` (68)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument
@@ -160,6 +160,10 @@ event first and reads only while no deferred cancel can fall due.
      - replaces that move, grow, stay the same or reduce in place, followed by
        cancels, crossing orders of the same account, a mass cancel and a session
        walk at and around the old and the new dwell
+   * - ``top_defer_reset``
+     - a reset while cancels wait in every slot of the wheel and some take
+       effect behind stalled reports, then the same load again, with no cancel
+       of the first load taking effect after the reset
    * - ``top_mass_wheel_edge``
      - 4,092 waiting cancels, then a mass cancel over eligible, young, pending
        and reject-mode orders that fills the wheel, WHEEL_FULL, and a later mass

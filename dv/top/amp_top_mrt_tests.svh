@@ -1,6 +1,6 @@
 function bit is_mrt_test(string name);
   return name inside {"mrt_bucket_edges", "mrt_idle_levels", "defer_commit", "defer_quiet",
-                      "defer_jump_wrap", "defer_replace", "mass_wheel_edge", "stp_replace_edge", "stp_uncross_edge",
+                      "defer_jump_wrap", "defer_replace", "defer_reset", "mass_wheel_edge", "stp_replace_edge", "stp_uncross_edge",
                       "random_defer_long"};
 endfunction
 
@@ -12,6 +12,7 @@ task run_mrt_test(string name);
     "defer_quiet": test_defer_quiet();
     "defer_jump_wrap": test_defer_jump_wrap();
     "defer_replace": test_defer_replace();
+    "defer_reset": test_defer_reset();
     "mass_wheel_edge": test_mass_wheel_edge();
     "stp_replace_edge": test_stp_replace_edge();
     "stp_uncross_edge": test_stp_uncross_edge();
@@ -552,6 +553,61 @@ task test_defer_replace();
 endtask
 
 // ---------------------------------------------------------------------------
+// RESET WHILE CANCELS WAIT
+// ---------------------------------------------------------------------------
+// 48 orders over about 16 buckets, each cancelled 5 ns after entry, alternately on
+// instrument 0 (fifteen buckets) and 1 (one bucket).
+task defer_reset_load(longint unsigned coid);
+  longint unsigned t = fresh_boundary(600);
+  for (int k = 0; k < 48; k++) begin
+    int lane = k % 3;
+    longint unsigned entry = t + 350 * k;
+    void'(send_at(
+        lane,
+        new_order(
+            ORD_LIMIT, SIDE_BUY, k % 2, lane + 1, coid + k, 100 + 5 * (k % 16), 10
+        ),
+        entry
+    ));
+    void'(send_at(lane, cancel_order(SIDE_BUY, k % 2, lane + 1, coid + k), entry + 5));
+  end
+endtask
+
+task defer_reset_open();
+  open_instrument(0, defer_config(15 * 1024));
+  open_instrument(1, defer_config(1024));
+endtask
+
+// Reset comes while cancels wait in every slot of the wheel and some take effect behind
+// stalled reports. After it the same load runs again, and no cancel of the first may ever
+// take effect, whatever the wheel's RAM still holds.
+task test_defer_reset();
+  feature_start();
+  defer_reset_open();
+  defer_reset_load('h1000);
+  wait_lanes_idle();
+  while (model.tally(RPT_CANCELLED, RSN_DEFERRED) < 4) @(posedge vif.clk);
+  rpt_bp_mode = 3;
+  md_bp_mode  = 3;
+  wait_ns(3 * 1024);
+  $display("defer reset: %0d cancels wait in the model at the reset", model.wheel.size());
+  rpt_bp_mode = 0;
+  md_bp_mode  = 0;
+  feature_start();
+  check_wheel_registers("defer reset, after the reset");
+  wait_ns(20 * 1024);
+  defer_reset_open();
+  defer_reset_load('h1000);
+  drain_wheel();
+  wait_ns(20 * 1024);
+  drain();
+  expect_seen(RPT_CANCELLED, RSN_DEFERRED, "defer reset");
+  expect_no_lane_rejects("defer reset");
+  check_wheel_registers("defer reset");
+  check_registers("defer reset");
+endtask
+
+// ---------------------------------------------------------------------------
 // MASS CANCEL AGAINST A NEARLY FULL WHEEL
 // ---------------------------------------------------------------------------
 // Every lane but 3 parks 4,092 cancels on instrument 0 (fifteen buckets of 32,768 ns), which
@@ -762,7 +818,8 @@ endtask
 
 // Instruments 0 to 4 defer or reject with dwells at and one ns either side of one and two
 // buckets, 5 has MRT off, and all but 4 prevent self-trades. Sessions share accounts across
-// lanes.
+// lanes. Buckets too short to place an admin command beside waiting cancels leave out the
+// state and session commands.
 task test_random_defer_long();
   amp_random_flow flow = new(seed * 83);
   amp_rng rng = new(seed * 89);
@@ -770,9 +827,13 @@ task test_random_defer_long();
   int size;
   bit done = 0;
   longint unsigned fills;
+  int hold = HoldWindowMin + rng.below(200);
+  int shift = 9 + seed % 2;
   void'($value$plusargs("frames=%d", frames));
-  start_run(HoldWindowMin + rng.below(200), 3000);
-  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, 9 + seed % 2);
+  void'($value$plusargs("hold=%d", hold));
+  void'($value$plusargs("shift=%d", shift));
+  start_run(hold, 3000);
+  admin(ADM_BUCKET_SHIFT, 0, 0, 0, 0, shift);
   size = int'(bucket_size());
   for (int l = 0; l < NumLanes; l++) begin
     open_session(l, 1, 100 + l % 3);
@@ -795,6 +856,7 @@ task test_random_defer_long();
   rpt_bp_percent = 60;
   md_bp_mode = 2;
   md_bp_percent = 90;
+  if ($value$plusargs("stall=%d", stall_max)) rpt_bp_mode = 2;
 
   fork
     begin
@@ -806,6 +868,7 @@ task test_random_defer_long();
       int action = rng.below(10);
       repeat (1000 + rng.below(2000)) @(posedge vif.clk);
       if (done) break;
+      if (size <= 2 * BucketGuardNs && action < 6) continue;
       if (action < 4) begin
         if (model.live[instrument].state == TS_CONTINUOUS)
           state_in_traffic(instrument, rng.chance(70) ? TS_AUCTION : TS_HALTED, rng.chance(40),
@@ -822,6 +885,7 @@ task test_random_defer_long();
       end
     end
   join
+  drain_wheel();
   for (int i = 0; i < 6; i++)
     if (model.live[i].state != TS_CONTINUOUS) state_in_traffic(i, TS_CONTINUOUS, 0, fills);
   drain_wheel();

@@ -334,3 +334,8 @@ TESTS += top_defer_replace
 top_defer_replace_TOP  := amp_top_tb
 top_defer_replace_F    := dv/top/top_tb.f
 top_defer_replace_ARGS := +seed=1 +test=defer_replace
+
+TESTS += top_defer_reset
+top_defer_reset_TOP  := amp_top_tb
+top_defer_reset_F    := dv/top/top_tb.f
+top_defer_reset_ARGS := +seed=1 +test=defer_reset
