@@ -91,7 +91,7 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (68)
+     - ``top_*`` (69)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument
@@ -177,13 +177,17 @@ event first and reads only while no deferred cancel can fall due.
        both, with the last message event (accepted or rejected) two, one or
        zero ns before the later order's dwell, followed by an admin event and
        time events before the STATE command
-   * - ``top_random_defer_long`` (seeds 1 to 3), ``top_random_defer_long_wrap``
+   * - ``top_random_defer_long`` (seeds 1 to 3), ``top_random_defer_long_wrap``,
+       ``top_random_defer_long_pnr``
      - 8,000 frames with defer and reject mode at dwells at and one ns either
        side of one and two buckets of 512 or 1,024 ns, STP on five of six
        instruments, cancels aimed at the newest order, mass cancels, session
        downs, lane deaths with cancel-on-disconnect, purges, call auctions, 5%
        corrupted frames and backpressure on both streams. The wrap run starts
-       100 µs below 2^32 ns.
+       100 µs below 2^32 ns. The layout-size run sends 12,000 frames over its
+       four instruments, so handles are used again while cancels wait. Plusargs
+       set the bucket shift, the hold window and long report stalls; buckets of
+       400 ns or less leave out the state and session commands.
 
 Proofs
 ======

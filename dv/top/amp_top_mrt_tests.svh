@@ -1,7 +1,18 @@
 function bit is_mrt_test(string name);
-  return name inside {"mrt_bucket_edges", "mrt_idle_levels", "defer_commit", "defer_quiet",
-                      "defer_jump_wrap", "defer_replace", "defer_reset", "mass_wheel_edge", "stp_replace_edge", "stp_uncross_edge",
-                      "random_defer_long"};
+  string names[] = '{
+      "mrt_bucket_edges",
+      "mrt_idle_levels",
+      "defer_commit",
+      "defer_quiet",
+      "defer_jump_wrap",
+      "defer_replace",
+      "defer_reset",
+      "mass_wheel_edge",
+      "stp_replace_edge",
+      "stp_uncross_edge",
+      "random_defer_long"
+  };
+  return name inside {names};
 endfunction
 
 task run_mrt_test(string name);
@@ -29,24 +40,34 @@ endtask
 // model gave.
 task check_wheel_registers(string label);
   logic [31:0] value;
+  int waiting;
+  longint unsigned deferred;
+  longint unsigned fired;
+  longint unsigned late;
+  longint unsigned stp;
+  longint unsigned mass;
   while (!expectations_empty()) @(posedge vif.clk);
   repeat (16) @(posedge vif.clk);
+
+  waiting = model.wheel.size();
   reg_read(RegWheelStatus, value);
-  if (value[15:0] != 16'(model.wheel.size()))
-    tb_error($sformatf("%s: WHEEL_STATUS %0d, expected %0d", label, value[15:0], model.wheel.size()
-             ));
+  if (value[15:0] != 16'(waiting))
+    tb_error($sformatf("%s: WHEEL_STATUS %0d, expected %0d", label, value[15:0], waiting));
   reg_read(RegWheelHighWater, value);
   if (value[15:0] != 16'(model.wheel_peak))
     tb_error($sformatf(
              "%s: WHEEL_HIGH_WATER %0d, expected %0d", label, value[15:0], model.wheel_peak));
-  check_counter(label, "DEFERRED_COUNT", RegDeferredCountLow, model.tally(RPT_DEFERRED, 0
-                ) + model.tally(RPT_DEFERRED, RSN_MASS_CANCEL));
-  check_counter(label, "FIRED_COUNT", RegFiredCountLow, model.tally(RPT_CANCELLED, RSN_DEFERRED));
-  check_counter(label, "FIRE_LATE_COUNT", RegFireLateCountLow, model.tally(RPT_DEFER_LATE, 0));
-  check_counter(label, "STP_CANCEL_COUNT", RegStpCancelCountLow, model.tally(RPT_CANCELLED, RSN_STP
-                ));
-  check_counter(label, "MASS_CANCEL_COUNT", RegMassCancelCountLow, model.tally(
-                RPT_MASS_SUMMARY, RSN_MASS_CANCEL));
+
+  deferred = model.tally(RPT_DEFERRED, 0) + model.tally(RPT_DEFERRED, RSN_MASS_CANCEL);
+  fired = model.tally(RPT_CANCELLED, RSN_DEFERRED);
+  late = model.tally(RPT_DEFER_LATE, 0);
+  stp = model.tally(RPT_CANCELLED, RSN_STP);
+  mass = model.tally(RPT_MASS_SUMMARY, RSN_MASS_CANCEL);
+  check_counter(label, "DEFERRED_COUNT", RegDeferredCountLow, deferred);
+  check_counter(label, "FIRED_COUNT", RegFiredCountLow, fired);
+  check_counter(label, "FIRE_LATE_COUNT", RegFireLateCountLow, late);
+  check_counter(label, "STP_CANCEL_COUNT", RegStpCancelCountLow, stp);
+  check_counter(label, "MASS_CANCEL_COUNT", RegMassCancelCountLow, mass);
 endtask
 
 task check_counter(string label, string name, logic [AxilAddrWidth-1:0] low_address,
@@ -206,25 +227,25 @@ task idle_round(int shift, ref longint unsigned coid);
     void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, i, 2, coid + 16 * i + 2, 110, 20), t + i));
   end
   for (int g = 1; g <= gaps[IdleGaps-1]; g++) begin
-    for (int i = IdleGaps; i < 2 * IdleGaps; i++)
-    if (gaps[i%IdleGaps] == g)
-      void'(send_at(
-          3,
-          new_order(
-              ORD_LIMIT, SIDE_BUY, i, 1, coid + 16 * i + 3, 120, 10
-          ),
-          t + (g - 1) * size + i
-      ));
-    for (int i = 0; i < 2 * IdleGaps; i++)
-    if (gaps[i%IdleGaps] == g)
-      void'(send_at(
-          2, new_order(ORD_IOC, SIDE_SELL, i, 3, coid + 16 * i + 4, 120, 10), t + g * size + i
-      ));
-    for (int i = 0; i < 2 * IdleGaps; i++)
-    if (gaps[i%IdleGaps] == g) begin
+    for (int i = IdleGaps; i < 2 * IdleGaps; i++) begin
+      longint unsigned own = coid + 16 * i;
+      longint unsigned at = t + (g - 1) * size + i;
+      if (gaps[i%IdleGaps] == g)
+        void'(send_at(3, new_order(ORD_LIMIT, SIDE_BUY, i, 1, own + 3, 120, 10), at));
+    end
+    for (int i = 0; i < 2 * IdleGaps; i++) begin
+      longint unsigned own = coid + 16 * i;
+      longint unsigned at = t + g * size + i;
+      if (gaps[i%IdleGaps] == g)
+        void'(send_at(2, new_order(ORD_IOC, SIDE_SELL, i, 3, own + 4, 120, 10), at));
+    end
+    for (int i = 0; i < 2 * IdleGaps; i++) begin
+      longint unsigned own = coid + 16 * i;
       longint unsigned at = t + g * size + 2 * IdleGaps + i;
-      void'(send_at(2, cancel_order(SIDE_BUY, i, 3, coid + 16 * i + 1), at));
-      void'(send_at(1, replace_order(SIDE_BUY, i, 2, coid + 16 * i + 2, 110, 10), at));
+      if (gaps[i%IdleGaps] == g) begin
+        void'(send_at(2, cancel_order(SIDE_BUY, i, 3, own + 1), at));
+        void'(send_at(1, replace_order(SIDE_BUY, i, 2, own + 2, 110, 10), at));
+      end
     end
   end
   coid += 16 * 2 * IdleGaps;
@@ -313,8 +334,8 @@ task test_defer_commit();
   post(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, 'hA9, 150, 10));
   post(0, cancel_order(SIDE_BUY, 0, 1, 'hA9));
 
-  // a mass cancel judges each order by the dwell live at its event: B1 is eligible under two
-  // buckets, B2 defers by them and B0 is skipped
+  // a mass cancel judges each order by the dwell live at its event: B1 and B2 are eligible
+  // under two buckets, B3 defers by them and B0 is skipped
   commit_live(1, defer_config(2 * size));
   t = fresh_time(300);
   void'(send_at(1, new_order(ORD_LIMIT, SIDE_BUY, 1, 2, 'hB3, 135, 10), t));
@@ -496,12 +517,12 @@ endtask
 // ---------------------------------------------------------------------------
 // REPLACES AND THE ENTRY TIME
 // ---------------------------------------------------------------------------
-// Lane 0 enters A to G at t on instrument 0 (defer) and H on instrument 1 (reject), all with
-// a dwell of 2,000 ns and STP cancel resting. At t + 2,000 A moves price, B is reduced in
-// place, C grows and D is replaced unchanged, so A, C and D restart their dwell and B keeps
-// it. Cancels, a mass cancel and crossing orders of account 11 then test each order's age
-// at and one ns around both dwells. A session down with cancel ends the session, whose walk
-// keeps the order of the new-order messages.
+// Lane 0 enters A0 to A6 on instrument 0 (defer) and A7 on instrument 1 (reject), all with a
+// dwell of 2,000 ns and STP cancel resting. One dwell later A0 moves price, A1 is reduced in
+// place, A2 grows and A3 is replaced unchanged, so A0, A2 and A3 restart their dwell and A1
+// keeps it. Cancels and crossing orders of account 11 then test each order's age at and one
+// ns around both dwells. B0 to B3 are replaced the same way before a mass cancel and a
+// session down, whose walk keeps the order of the new-order messages.
 task test_defer_replace();
   localparam int Dwell = 2000;
   longint unsigned t;
@@ -527,7 +548,7 @@ task test_defer_replace();
   void'(send_at(0, cancel_order(SIDE_BUY, 1, 1, 'hA7), again + Dwell + 6));
   void'(send_at(0, cancel_order(SIDE_BUY, 1, 1, 'hA7), again + Dwell + 7));
 
-  // D at 120 meets a sell of account 11 one ns before its new dwell ends, E at 120 after
+  // at 120, A6 is old and A3 one ns short of its new dwell, then exactly at it
   void'(send_at(2, new_order(ORD_IOC, SIDE_SELL, 0, 3, 'hC0, 120, 10), again + Dwell + 2));
   void'(send_at(2, new_order(ORD_IOC, SIDE_SELL, 0, 3, 'hC1, 120, 40), again + Dwell + 3));
   drain_wheel();
@@ -818,8 +839,8 @@ endtask
 
 // Instruments 0 to 4 defer or reject with dwells at and one ns either side of one and two
 // buckets, 5 has MRT off, and all but 4 prevent self-trades. Sessions share accounts across
-// lanes. Buckets too short to place an admin command beside waiting cancels leave out the
-// state and session commands.
+// lanes. The layout build has four instruments only. Buckets too short to place an admin
+// command beside waiting cancels leave out the state and session commands.
 task test_random_defer_long();
   amp_random_flow flow = new(seed * 83);
   amp_rng rng = new(seed * 89);
@@ -829,6 +850,8 @@ task test_random_defer_long();
   longint unsigned fills;
   int hold = HoldWindowMin + rng.below(200);
   int shift = 9 + seed % 2;
+  int instruments;
+  instr_cfg_t configs[6];
   void'($value$plusargs("frames=%d", frames));
   void'($value$plusargs("hold=%d", hold));
   void'($value$plusargs("shift=%d", shift));
@@ -841,13 +864,17 @@ task test_random_defer_long();
     lane_session(l, 3, 1, 300 + l);  // closed in the engine
     flow.sessions[l] = {1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 1, 2, 3};
   end
-  open_instrument(0, stp_config(MRT_DEFER, size - 1, STP_RESTING));
-  open_instrument(1, stp_config(MRT_DEFER, size, STP_AGGRESSOR));
-  open_instrument(2, stp_config(MRT_DEFER, size + 1, STP_BOTH));
-  open_instrument(3, stp_config(MRT_REJECT, 2 * size, STP_RESTING));
-  open_instrument(4, stp_config(MRT_DEFER, 2 * size - 1, STP_OFF));
-  open_instrument(5, stp_config(MRT_OFF, 0, STP_BOTH));
-  flow.instruments = 6;
+  configs = '{
+      stp_config(MRT_DEFER, size - 1, STP_RESTING),
+      stp_config(MRT_DEFER, size, STP_AGGRESSOR),
+      stp_config(MRT_DEFER, size + 1, STP_BOTH),
+      stp_config(MRT_REJECT, 2 * size, STP_RESTING),
+      stp_config(MRT_DEFER, 2 * size - 1, STP_OFF),
+      stp_config(MRT_OFF, 0, STP_BOTH)
+  };
+  instruments = (NumInstruments < 6) ? NumInstruments : 6;
+  for (int i = 0; i < instruments; i++) open_instrument(i, configs[i]);
+  flow.instruments = instruments;
   flow.mass_percent = 3;
   flow.young_percent = 40;
   flow.corrupt_percent = 5;
@@ -856,7 +883,10 @@ task test_random_defer_long();
   rpt_bp_percent = 60;
   md_bp_mode = 2;
   md_bp_percent = 90;
-  if ($value$plusargs("stall=%d", stall_max)) rpt_bp_mode = 2;
+  if ($value$plusargs("stall=%d", stall_max)) begin
+    rpt_bp_mode = 2;
+    rpt_bp_percent = 99;
+  end
 
   fork
     begin
@@ -864,7 +894,7 @@ task test_random_defer_long();
       done = 1;
     end
     while (!done) begin
-      int instrument = rng.below(6);
+      int instrument = rng.below(instruments);
       int action = rng.below(10);
       repeat (1000 + rng.below(2000)) @(posedge vif.clk);
       if (done) break;
@@ -886,7 +916,7 @@ task test_random_defer_long();
     end
   join
   drain_wheel();
-  for (int i = 0; i < 6; i++)
+  for (int i = 0; i < instruments; i++)
     if (model.live[i].state != TS_CONTINUOUS) state_in_traffic(i, TS_CONTINUOUS, 0, fills);
   drain_wheel();
   $display("random defer long: %0d events, %0d fills, %0d engine reports, %0d deferred, %0d fired",

@@ -339,3 +339,8 @@ TESTS += top_defer_reset
 top_defer_reset_TOP  := amp_top_tb
 top_defer_reset_F    := dv/top/top_tb.f
 top_defer_reset_ARGS := +seed=1 +test=defer_reset
+
+TESTS += top_random_defer_long_pnr
+top_random_defer_long_pnr_TOP  := amp_top_tb
+top_random_defer_long_pnr_F    := dv/top/top_tb_pnr.f
+top_random_defer_long_pnr_ARGS := +seed=5 +test=random_defer_long +frames=12000
