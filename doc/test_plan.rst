@@ -91,7 +91,7 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (69)
+     - ``top_*`` (70)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument
@@ -168,6 +168,11 @@ event first and reads only while no deferred cancel can fall due.
      - 4,092 waiting cancels, then a mass cancel over eligible, young, pending
        and reject-mode orders that fills the wheel, WHEEL_FULL, and a later mass
        cancel with four places for five young orders
+   * - ``top_mass_walk_choice``
+     - the choice between the level walk and the session walk of a mass cancel
+       on one instrument, for each side scope, with the instrument's count on the
+       named sides one below, equal to and one above the session's count, seen
+       in the order of the reports
    * - ``top_stp_replace_edge``
      - every STP mode, in reject and in defer mode, against an order of the same
        account one ns before, at and one ns after its dwell, met by a replace
@@ -186,8 +191,9 @@ event first and reads only while no deferred cancel can fall due.
        corrupted frames and backpressure on both streams. The wrap run starts
        100 µs below 2^32 ns. The layout-size run sends 12,000 frames over its
        four instruments, so handles are used again while cancels wait. Plusargs
-       set the bucket shift, the hold window and long report stalls; buckets of
-       400 ns or less leave out the state and session commands.
+       set the bucket shift, the hold window and long report stalls. With
+       buckets of 400 ns or less the run leaves out the state and session
+       commands.
 
 Proofs
 ======

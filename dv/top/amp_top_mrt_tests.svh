@@ -8,6 +8,7 @@ function bit is_mrt_test(string name);
       "defer_replace",
       "defer_reset",
       "mass_wheel_edge",
+      "mass_walk_choice",
       "stp_replace_edge",
       "stp_uncross_edge",
       "random_defer_long"
@@ -25,6 +26,7 @@ task run_mrt_test(string name);
     "defer_replace": test_defer_replace();
     "defer_reset": test_defer_reset();
     "mass_wheel_edge": test_mass_wheel_edge();
+    "mass_walk_choice": test_mass_walk_choice();
     "stp_replace_edge": test_stp_replace_edge();
     "stp_uncross_edge": test_stp_uncross_edge();
     "random_defer_long": test_random_defer_long();
@@ -708,6 +710,56 @@ task test_mass_wheel_edge();
   check_wheel_registers("mass wheel");
   expect_no_lane_rejects("mass wheel");
   check_registers("mass wheel");
+endtask
+
+// ---------------------------------------------------------------------------
+// MASS CANCEL WALK CHOICE
+// ---------------------------------------------------------------------------
+// Lane 0 session 1 rests three orders on each side of instrument 0, entered out of price
+// order, so that the two walks give their reports in different orders. Lane 1 adds others
+// on the named sides (one fewer than the tie, the tie, one more) and session 1 adds orders
+// on instrument 1 (none or two), which moves the count on each side of the choice.
+task walk_choice_case(int side, int others, int elsewhere, longint unsigned coid);
+  int prices[3] = '{110, 125, 115};
+  for (int k = 0; k < 3; k++) begin
+    post(0, new_order(ORD_LIMIT, SIDE_BUY, 0, 1, coid + k, prices[k], 10));
+    post(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, coid + 4 + k, prices[k] + 50, 10));
+  end
+  for (int k = 0; k < elsewhere; k++)
+    post(0, new_order(ORD_LIMIT, SIDE_BUY, 1, 1, coid + 8 + k, 120, 10));
+  for (int k = 0; k < others; k++) begin
+    int other_side = (side == SIDE_BOTH) ? k % 2 : side;
+    int price = (other_side == SIDE_BUY) ? 120 : 170;
+    post(1, new_order(ORD_LIMIT, other_side, 0, 2, coid + 12 + k, price, 10));
+  end
+  post(0, mass_cancel(side, 0, 1));
+  post(0, mass_cancel(SIDE_BOTH, 255, 1));
+  post(1, mass_cancel(SIDE_BOTH, 255, 2));
+  drain();
+endtask
+
+// The session holds 6 + elsewhere orders, and the instrument 3 per named side plus others.
+task test_mass_walk_choice();
+  int sides[3] = '{SIDE_BUY, SIDE_SELL, SIDE_BOTH};
+  longint unsigned coid = 'h100;
+  feature_start();
+  open_instrument(0, default_config());
+  open_instrument(1, default_config());
+  foreach (sides[k])
+    for (int elsewhere = 0; elsewhere <= 2; elsewhere += 2) begin
+      int named = (sides[k] == SIDE_BOTH) ? 6 : 3;
+      int tie = 6 + elsewhere - named;
+      for (int others = tie - 1; others <= tie + 1; others++) begin
+        if (others < 0) continue;
+        walk_choice_case(sides[k], others, elsewhere, coid);
+        coid += 'h20;
+      end
+    end
+  expect_seen(RPT_MASS_SUMMARY, RSN_MASS_CANCEL, "walk choice");
+  if (model.resting_count() != 0) tb_error("walk choice: orders left");
+  expect_no_lane_rejects("walk choice");
+  check_wheel_registers("walk choice");
+  check_registers("walk choice");
 endtask
 
 // ---------------------------------------------------------------------------

@@ -344,3 +344,8 @@ TESTS += top_random_defer_long_pnr
 top_random_defer_long_pnr_TOP  := amp_top_tb
 top_random_defer_long_pnr_F    := dv/top/top_tb_pnr.f
 top_random_defer_long_pnr_ARGS := +seed=5 +test=random_defer_long +frames=12000
+
+TESTS += top_mass_walk_choice
+top_mass_walk_choice_TOP  := amp_top_tb
+top_mass_walk_choice_F    := dv/top/top_tb.f
+top_mass_walk_choice_ARGS := +seed=1 +test=mass_walk_choice
