@@ -118,9 +118,11 @@ These tests send messages with chosen timestamps, so that each cancel, replace
 and crossing order lands at a known distance from its dwell and from a bucket
 boundary. Reports and market data are compared with the reference model as in
 every top-level test. The directed tests also fail on any lane reject, because
-a rejected frame would silently drop its case. Where a test reads
-``WHEEL_STATUS`` and ``WHEEL_HIGH_WATER``, it waits for the reports of every
-event first and reads only while no deferred cancel can fall due.
+a rejected frame would silently drop its case. Most of them also read
+``WHEEL_STATUS``, ``WHEEL_HIGH_WATER`` and the deferred, fired, late,
+self-trade and mass cancel counters, which must match the model's reports. They
+wait for the reports of every event first and read only while no deferred
+cancel can fall due.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +144,11 @@ event first and reads only while no deferred cancel can fall due.
        buckets, with and without an order added there one bucket before, at
        shifts 10, 6 and 8
    * - ``top_defer_commit``
-     - commits of three, fifteen and twelve buckets, of MRT off and of reject
-       mode while cancels wait. A cancel is deferred while halted, a cancel
-       deferred later under a shorter dwell falls due first, and a mass cancel
-       judges each order by the dwell live at its event.
+     - commits of three and fifteen buckets, of MRT off and of reject mode
+       while cancels deferred under twelve buckets wait. A cancel is deferred
+       while halted, a cancel deferred later under a shorter dwell falls due
+       first, and a mass cancel judges each order by the dwell live at its
+       event.
    * - ``top_defer_quiet``
      - drains by time events alone. Nothing falls due while every lane is
        silent, or while one silent lane holds the point back, also across an
