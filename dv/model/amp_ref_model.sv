@@ -476,6 +476,7 @@ package amp_ref_model_pkg;
     longint unsigned dir_moves;
     int next_handle;
     amp_deferral wheel[$];  // in deferral order
+    int wheel_peak;  // most deferred cancels waiting at once
     longint unsigned engine_ts;  // time of the previous event
     longint unsigned message_ts;  // time of the last message event, for MRT in an uncross
     bit uncross_filled;
@@ -490,6 +491,7 @@ package amp_ref_model_pkg;
     longint unsigned lane_rejects[NumLanes];
     longint unsigned reason_count[int];  // every reject and cancel reason given
     longint unsigned reject_count[int];  // lane, late and engine rejects only
+    longint unsigned report_tally[int];  // engine reports by type * 256 + reason
     int last_commit_status;
     int last_commit_instrument;
 
@@ -538,6 +540,7 @@ package amp_ref_model_pkg;
       dir_moves   = 0;
       next_handle = 0;
       wheel.delete();
+      wheel_peak = 0;
       engine_ts = 0;
       message_ts = 0;
       loose_ts = 0;
@@ -546,6 +549,7 @@ package amp_ref_model_pkg;
       fills_done = 0;
       reason_count.delete();
       reject_count.delete();
+      report_tally.delete();
       last_commit_status = 0;
       last_commit_instrument = 0;
     endfunction
@@ -701,6 +705,11 @@ package amp_ref_model_pkg;
     function void count_reject(int reason);
       if (!reject_count.exists(reason)) reject_count[reason] = 0;
       reject_count[reason]++;
+    endfunction
+
+    function longint unsigned tally(report_type_e rtype, int reason);
+      int key = int'(rtype) * 256 + reason;
+      return report_tally.exists(key) ? report_tally[key] : 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1036,9 +1045,13 @@ package amp_ref_model_pkg;
 
     // report builders
     function void push_report(rpt_rec_t rec);
+      int key;
       rpt_seq++;
       rec.stream_seq = rpt_seq;
       if (rec.reason != 0) count_reason(rec.reason);
+      key = int'(rec.rtype) * 256 + rec.reason;
+      if (!report_tally.exists(key)) report_tally[key] = 0;
+      report_tally[key]++;
       exp_rpt.push_back(rec);
       if (verbose) $display("model: report %s", rpt_string(rec));
     endfunction
@@ -1359,6 +1372,7 @@ package amp_ref_model_pkg;
       entry.due   = (eligible_ts + (longint'(1) << bucket_shift) - 1) >> bucket_shift;
       entry.seq   = ev.seq;
       wheel.push_back(entry);
+      if (wheel.size() > wheel_peak) wheel_peak = wheel.size();
       order.cancel_pending = 1;
       rec.qty = order.leaves();
       rec.leaves = 0;

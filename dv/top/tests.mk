@@ -264,3 +264,88 @@ TESTS += top_auction_random_seed2
 top_auction_random_seed2_TOP  := amp_top_tb
 top_auction_random_seed2_F    := dv/top/top_tb.f
 top_auction_random_seed2_ARGS := +seed=2 +test=auction_random
+
+TESTS += top_mrt_bucket_edges
+top_mrt_bucket_edges_TOP  := amp_top_tb
+top_mrt_bucket_edges_F    := dv/top/top_tb.f
+top_mrt_bucket_edges_ARGS := +seed=1 +test=mrt_bucket_edges
+
+TESTS += top_defer_commit
+top_defer_commit_TOP  := amp_top_tb
+top_defer_commit_F    := dv/top/top_tb.f
+top_defer_commit_ARGS := +seed=1 +test=defer_commit
+
+TESTS += top_defer_quiet
+top_defer_quiet_TOP  := amp_top_tb
+top_defer_quiet_F    := dv/top/top_tb.f
+top_defer_quiet_ARGS := +seed=1 +test=defer_quiet
+
+TESTS += top_mass_wheel_edge
+top_mass_wheel_edge_TOP  := amp_top_tb
+top_mass_wheel_edge_F    := dv/top/top_tb.f
+top_mass_wheel_edge_ARGS := +seed=1 +test=mass_wheel_edge
+
+TESTS += top_stp_replace_edge
+top_stp_replace_edge_TOP  := amp_top_tb
+top_stp_replace_edge_F    := dv/top/top_tb.f
+top_stp_replace_edge_ARGS := +seed=1 +test=stp_replace_edge
+
+TESTS += top_random_defer_long
+top_random_defer_long_TOP  := amp_top_tb
+top_random_defer_long_F    := dv/top/top_tb.f
+top_random_defer_long_ARGS := +seed=1 +test=random_defer_long
+
+TESTS += top_random_defer_long_seed2
+top_random_defer_long_seed2_TOP  := amp_top_tb
+top_random_defer_long_seed2_F    := dv/top/top_tb.f
+top_random_defer_long_seed2_ARGS := +seed=2 +test=random_defer_long
+
+TESTS += top_random_defer_long_seed3
+top_random_defer_long_seed3_TOP  := amp_top_tb
+top_random_defer_long_seed3_F    := dv/top/top_tb.f
+top_random_defer_long_seed3_ARGS := +seed=3 +test=random_defer_long
+
+TESTS += top_defer_jump_wrap
+top_defer_jump_wrap_TOP  := amp_top_tb
+top_defer_jump_wrap_F    := dv/top/top_tb.f
+top_defer_jump_wrap_ARGS := +seed=1 +test=defer_jump_wrap
+
+TESTS += top_random_defer_long_wrap
+top_random_defer_long_wrap_TOP  := amp_top_tb
+top_random_defer_long_wrap_F    := dv/top/top_tb.f
+top_random_defer_long_wrap_ARGS := +seed=4 +test=random_defer_long +tod_start=4294867296
+
+TESTS += top_mrt_bucket_edges_wrap
+top_mrt_bucket_edges_wrap_TOP  := amp_top_tb
+top_mrt_bucket_edges_wrap_F    := dv/top/top_tb.f
+top_mrt_bucket_edges_wrap_ARGS := +seed=1 +test=mrt_bucket_edges +tod_start=4294767296
+
+TESTS += top_mrt_idle_levels
+top_mrt_idle_levels_TOP  := amp_top_tb
+top_mrt_idle_levels_F    := dv/top/top_tb.f
+top_mrt_idle_levels_ARGS := +seed=1 +test=mrt_idle_levels
+
+TESTS += top_stp_uncross_edge
+top_stp_uncross_edge_TOP  := amp_top_tb
+top_stp_uncross_edge_F    := dv/top/top_tb.f
+top_stp_uncross_edge_ARGS := +seed=1 +test=stp_uncross_edge
+
+TESTS += top_defer_replace
+top_defer_replace_TOP  := amp_top_tb
+top_defer_replace_F    := dv/top/top_tb.f
+top_defer_replace_ARGS := +seed=1 +test=defer_replace
+
+TESTS += top_defer_reset
+top_defer_reset_TOP  := amp_top_tb
+top_defer_reset_F    := dv/top/top_tb.f
+top_defer_reset_ARGS := +seed=1 +test=defer_reset
+
+TESTS += top_random_defer_long_pnr
+top_random_defer_long_pnr_TOP  := amp_top_tb
+top_random_defer_long_pnr_F    := dv/top/top_tb_pnr.f
+top_random_defer_long_pnr_ARGS := +seed=5 +test=random_defer_long +frames=12000
+
+TESTS += top_mass_walk_choice
+top_mass_walk_choice_TOP  := amp_top_tb
+top_mass_walk_choice_F    := dv/top/top_tb.f
+top_mass_walk_choice_ARGS := +seed=1 +test=mass_walk_choice
