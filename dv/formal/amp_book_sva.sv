@@ -77,16 +77,20 @@ module amp_book_sva
     input logic           loop_free_push,
     input handle_t        loop_free_handle,
     input seq_t           decision_seq,
+    input core_op_e       decision_op,
+    input hcancel_kind_e  decision_hc_kind,
     input seq_t           uncross_seq,
     input logic           defer_push,
     input wheel_entry_t   defer_entry,
     input instr_live_t    live              [    TableDepth],
     input trading_state_e instr_state       [NumInstruments],
 
-    // events in, items into the output queue
+    // events in, events into the match core, items into the output queue
     input logic      ev_valid,
     input logic      ev_ready,
     input event_t    ev,
+    input logic      core_take,
+    input ts_t       core_ts,
     input logic      item_valid,
     input book_out_t item
 );
@@ -462,7 +466,9 @@ module amp_book_sva
   // MINIMUM RESTING TIME
   // ---------------------------------------------------------------------------
   // A deferred cancel keeps the dwell of the cycle it entered the wheel, and
-  // an uncross judges age at the last message event before its command.
+  // is judged at the time of the event that made it due, the last one the
+  // match core took, since its report carries the start of the due bucket.
+  // An uncross judges age at the last message event before its command.
   typedef struct packed {
     seq_t    seq;
     handle_t handle;
@@ -479,6 +485,9 @@ module amp_book_sva
   ts_t         removal_judged_ts;
   dwell_t      deferred_dwell    [deferral_t];
   ts_t         message_ts;
+  ts_t         core_ts_q;
+  logic        removal_uncross;
+  logic        removal_fired;
   ts_t         state_message_ts  [     seq_t];
   logic        dwell_ok;
   logic        cancel_ok;
@@ -487,8 +496,10 @@ module amp_book_sva
 
   assign removal_valid = update_free_push || loop_free_push;
   assign removal_handle = update_free_push ? update_free_handle : loop_free_handle;
-  assign removal_judged = !update_free_push && uncross_busy;
-  assign removal_seq = removal_judged ? uncross_seq : decision_seq;
+  assign removal_uncross = !update_free_push && uncross_busy;
+  assign removal_fired = update_free_push && decision_op == OP_HCANCEL && decision_hc_kind == HC_FIRE;
+  assign removal_judged = removal_uncross || removal_fired;
+  assign removal_seq = removal_uncross ? uncross_seq : decision_seq;
   assign removal_live = live[records[removal_handle].instrument];
   assign removal_deferred = deferred_dwell.exists(
       deferral_t'{seq: removal_seq, handle: removal_handle}
@@ -502,8 +513,11 @@ module amp_book_sva
       removal_dwell = deferred_dwell[deferral_t'{seq:removal_seq, handle:removal_handle}];
       removal_mode  = MRT_DEFER;
     end
-    if (removal_judged && state_message_ts.exists(removal_seq)) begin
+    if (removal_uncross && state_message_ts.exists(removal_seq)) begin
       removal_judged_ts = state_message_ts[removal_seq];
+    end
+    if (removal_fired) begin
+      removal_judged_ts = core_ts_q;
     end
   end
 
@@ -523,6 +537,9 @@ module amp_book_sva
       end
       if (ev_valid && ev_ready && ev.kind == EV_MESSAGE) begin
         message_ts = ev.ts;
+      end
+      if (core_take) begin
+        core_ts_q = core_ts;
       end
       if (ev_valid && ev_ready && ev.kind == EV_ADMIN && ev.admin.op == ADM_STATE) begin
         state_message_ts[ev.seq] = message_ts;
@@ -648,6 +665,8 @@ bind amp_engine amp_book_sva u_amp_book_sva (
     .loop_free_push       (u_match_core.loop_free_push),
     .loop_free_handle     (u_match_core.loop_free_handle),
     .decision_seq         (u_match_core.u_update.event_q[0].vev.ev.seq),
+    .decision_op          (u_match_core.u_update.event_q[0].op),
+    .decision_hc_kind     (u_match_core.u_update.event_q[0].hc_kind),
     .uncross_seq          (u_match_core.uncross_vev.ev.seq),
     .defer_push           (u_match_core.push_valid),
     .defer_entry          (u_match_core.push_entry),
@@ -656,6 +675,8 @@ bind amp_engine amp_book_sva u_amp_book_sva (
     .ev_valid             (ev_valid),
     .ev_ready             (ev_ready),
     .ev                   (ev),
+    .core_take            (ctrl_core_vev_valid && core_ctrl_vev_ready),
+    .core_ts              (ctrl_core_vev.ev.ts),
     .item_valid           (u_match_core.u_report.push && u_match_core.u_report.push_ready),
     .item                 (u_match_core.u_report.push_item)
 );
