@@ -25,6 +25,8 @@ module amp_book_formal
     input logic signed [4:0] price_pick,
     input logic        [2:0] qty_pick,
     input logic        [1:0] time_pick,
+    input logic              account_pick,
+    input logic              time_event,
     input handle_t           handle_select,
     input level_addr_t       level_select
 );
@@ -37,19 +39,25 @@ module amp_book_formal
   // of three bits reaches zero and beyond the largest quantity. Engine time
   // moves on by zero to three nanoseconds per free event, past a dwell of
   // two, so a cancel can come before the dwell, at it and after it.
+  //
+  // The deferred book runs defer mode with STP cancel both and a dwell of
+  // three. Its script defers cancels due at the bucket that starts at 2^32
+  // and others due a whole bucket later, so a due bucket rounded down instead
+  // of up would fire them while young.
+  localparam logic Deferred = `BOOK_SEED == 2;
   localparam logic [31:0] Tick = 32'd1;
   localparam logic [31:0] Lot = 32'd1;
   localparam logic [31:0] BandLow = 32'd0;
   localparam logic [31:0] BandHigh = 32'(NumLevels - 1);
   localparam logic [31:0] MaxQty = 32'd6;
-  localparam logic [31:0] Dwell = 32'd2;
-  localparam logic [31:0] Modes = 32'(MRT_REJECT);  // STP off
+  localparam logic [31:0] Dwell = Deferred ? 32'd3 : 32'd2;
+  localparam logic [31:0] Modes = Deferred ? {26'd0, STP_BOTH, 2'd0, MRT_DEFER} : 32'(MRT_REJECT);
   localparam int unsigned ShadowWrites = 8;
 
-  // Events start two nanoseconds below 2^32, so a cancel at exactly the
+  // Free events start two nanoseconds below 2^32, so a cancel at exactly the
   // dwell borrows across the halves of the age subtraction, and the bucket
-  // stamp moves on.
-  localparam ts_t StartTs = 64'h0000_0000_FFFF_FFFE;
+  // stamp moves on. The deferred script starts a nanosecond earlier.
+  localparam ts_t StartTs = Deferred ? 64'h0000_0000_FFFF_FFFD : 64'h0000_0000_FFFF_FFFE;
   localparam int unsigned FreeStart = `BOOK_FREE_START;
 
   // ---------------------------------------------------------------------------
@@ -117,10 +125,14 @@ module amp_book_formal
   // SCRIPT
   // ---------------------------------------------------------------------------
   // The script commits the instrument, makes it continuous, opens session 0
-  // of both lanes and may rest a seed book. Session 1 stays closed.
+  // of both lanes and may rest a seed book. Session 1 stays closed. The
+  // deferred script then cancels one order of lane 0 and mass cancels lane
+  // 1, all too young, so four cancels wait in the wheel.
   localparam int unsigned AdminEvents = 4;
   localparam int unsigned SeedOrders = (`BOOK_SEED == 0) ? 0 : 6;
-  localparam int unsigned ScriptEvents = AdminEvents + SeedOrders;
+  localparam int unsigned DeferEvents = Deferred ? 2 : 0;
+  localparam int unsigned ScriptEvents = AdminEvents + SeedOrders + DeferEvents;
+  localparam int unsigned LateSeed = Deferred ? 3 : ScriptEvents;  // first seed a nanosecond later
 
   logic   [3:0] script_q;
   logic         script_done;
@@ -131,7 +143,7 @@ module amp_book_formal
   // The seed book rests bids at levels 1 and 2 (two orders) and asks at
   // levels 4 (two orders) and 5, with client order IDs 0 to 2 of both lanes
   // in session 0. ID 3 is left for new orders.
-  function automatic event_t seed_order(input logic [2:0] index);
+  function automatic event_t seed_order(input logic [3:0] index);
     event_t seed;
     seed                = '0;
     seed.kind           = EV_MESSAGE;
@@ -141,12 +153,25 @@ module amp_book_formal
     seed.msg.account    = account_t'(index[0]);
     seed.msg.coid       = coid_t'(index[2:1]);
     unique case (index)
-      3'd0: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_BUY, 32'sd1, 32'd2};
-      3'd1: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_BUY, 32'sd2, 32'd2};
-      3'd2: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_BUY, 32'sd2, 32'd3};
-      3'd3: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_SELL, 32'sd4, 32'd1};
-      3'd4: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_SELL, 32'sd4, 32'd2};
-      default: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_SELL, 32'sd5, 32'd2};
+      4'd0: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_BUY, 32'sd1, 32'd2};
+      4'd1: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_BUY, 32'sd2, 32'd2};
+      4'd2: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_BUY, 32'sd2, 32'd3};
+      4'd3: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_SELL, 32'sd4, 32'd1};
+      4'd4: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_SELL, 32'sd4, 32'd2};
+      4'd5: {seed.msg.side, seed.msg.price, seed.msg.qty} = {SIDE_SELL, 32'sd5, 32'd2};
+      4'd6: begin
+        seed.msg.kind  = MSG_CANCEL;
+        seed.lane      = '0;
+        seed.msg.coid  = coid_t'(1);
+        seed.msg.price = '0;
+      end
+      default: begin
+        seed.msg.kind    = MSG_MASS_CANCEL;
+        seed.lane        = lane_t'(1);
+        seed.msg.account = account_t'(1);
+        seed.msg.coid    = '0;
+        seed.msg.side    = SIDE_BOTH;
+      end
     endcase
     return seed;
   endfunction
@@ -164,14 +189,15 @@ module amp_book_formal
         script_ev.admin.op   = ADM_SESSION_UP;
         script_ev.admin.lane = 3'd1;
       end
-      default: script_ev = seed_order(3'(script_q - 4'(AdminEvents)));
+      default: script_ev = seed_order(script_q - 4'(AdminEvents));
     endcase
   end
 
   // ---------------------------------------------------------------------------
   // FREE EVENTS
   // ---------------------------------------------------------------------------
-  // The account is that of the lane, and STP is off.
+  // The account is that of the lane, but free in the deferred book, where
+  // STP is on and time events may come alone.
   event_t free_ev;
 
   always_comb begin
@@ -181,7 +207,7 @@ module amp_book_formal
     free_ev.msg.order_type = order_type_e'(order_type_pick);
     free_ev.msg.side       = side_scope_e'(side_pick);
     free_ev.msg.session    = session_t'(session_pick);
-    free_ev.msg.account    = account_t'(lane_pick);
+    free_ev.msg.account    = account_t'(Deferred ? account_pick : lane_pick);
     unique case (kind_pick)
       2'd0: free_ev.msg.kind = MSG_NEW;
       2'd1: free_ev.msg.kind = MSG_CANCEL;
@@ -199,6 +225,10 @@ module amp_book_formal
     end
     if (free_ev.msg.kind != MSG_NEW) begin
       free_ev.msg.order_type = ORD_LIMIT;
+    end
+    if (Deferred && time_event) begin
+      free_ev      = '0;
+      free_ev.kind = EV_TIME;
     end
   end
 
@@ -232,10 +262,16 @@ module amp_book_formal
   logic         next_valid;
   event_t       next_ev;
 
-  assign core_take = u_engine.ctrl_core_vev_valid && u_engine.core_ctrl_vev_ready;
+  assign core_take  = u_engine.ctrl_core_vev_valid && u_engine.core_ctrl_vev_ready;
   assign next_valid = script_done ? open && !pending_q : sweep_done && shadow_done;
-  assign time_next = (!script_done || time_q + 6'(time_pick) < time_q) ? time_q
-                                                                       : time_q + 6'(time_pick);
+  always_comb begin
+    time_next = time_q;
+    if (!script_done) begin
+      time_next = 6'(script_q >= 4'(AdminEvents + LateSeed));
+    end else if (time_q + 6'(time_pick) >= time_q) begin
+      time_next = time_q + 6'(time_pick);
+    end
+  end
 
   always_comb begin
     next_ev     = script_done ? free_ev : script_ev;
@@ -410,9 +446,15 @@ module amp_book_formal
   // An order leaves the book when the match core returns its handle. The
   // update stages act for the event in stage 6, the fill loop for the event
   // it serves there, and the uncross for its state command. The script sends
-  // no message before its state command, so an uncross judges age at time 0,
-  // and reject mode defers no cancel, so every removal keeps the live dwell.
+  // no message before its state command, so an uncross judges age at time 0.
+  // A deferred cancel that fires is judged at the time of the event that made
+  // it due, which the match core took last, and not at its report's stamp,
+  // the start of its due bucket. No free event commits, so every removal
+  // keeps the live dwell.
   logic                       removal_valid;
+  logic                       removal_fired;
+  logic                       removal_uncross;
+  ts_t                        core_ts_q;
   logic                       removal_judged;
   handle_t                    removal_handle;
   seq_t                       removal_seq;
@@ -426,11 +468,22 @@ module amp_book_formal
 
   assign removal_valid = u_engine.u_match_core.update_free_push ||
       u_engine.u_match_core.loop_free_push;
-  assign removal_judged = !u_engine.u_match_core.update_free_push &&
+  assign removal_fired = u_engine.u_match_core.update_free_push &&
+      u_engine.u_match_core.u_update.event_q[0].op == amp_core_pkg::OP_HCANCEL &&
+      u_engine.u_match_core.u_update.event_q[0].hc_kind == amp_core_pkg::HC_FIRE;
+  assign removal_uncross = !u_engine.u_match_core.update_free_push &&
       u_engine.u_match_core.uncross_busy;
+  assign removal_judged = removal_fired || removal_uncross;
+
+  always_ff @(posedge clk) begin
+    if (core_take) begin
+      core_ts_q <= u_engine.ctrl_core_vev.ev.ts;
+    end
+  end
+
   assign removal_handle = u_engine.u_match_core.update_free_push ?
       u_engine.u_match_core.update_free_handle : u_engine.u_match_core.loop_free_handle;
-  assign removal_seq = removal_judged ? u_engine.u_match_core.uncross_vev.ev.seq :
+  assign removal_seq = removal_uncross ? u_engine.u_match_core.uncross_vev.ev.seq :
       u_engine.u_match_core.u_update.event_q[0].vev.ev.seq;
   assign removal_record = records[removal_handle];
   assign removal_live = u_engine.u_instrument_ctrl.u_table.live_q[removal_record.instrument];
@@ -448,7 +501,7 @@ module amp_book_formal
       .removal_dwell    (removal_live.cfg.dwell),
       .removal_mode     (removal_live.cfg.mrt_mode),
       .removal_judged   (removal_judged),
-      .removal_judged_ts('0),
+      .removal_judged_ts(removal_fired ? core_ts_q : '0),
       .item_valid       (item_valid),
       .item             (u_engine.u_match_core.u_report.push_item),
       .dwell_ok         (dwell_ok),

@@ -13,17 +13,27 @@
 # that takes up to two orders. Taking three orders needs frame 38, a FOK order that reaches
 # the book frame 46 and a mass cancel that cancels frame 51.
 #
-# Both tasks together take about ten minutes on two cores, and each further frame costs more
+# deferred: depth 40. Six orders rest in defer mode with STP cancel both and a dwell of 3 ns,
+# and four cancels wait in the wheel, two due in the bucket that starts at 2^32 and two due a
+# bucket later. A first free event before 2^32 is checked by frame 21 when it is a cancel or a
+# replace and by frame 23 when it is a new order, with STP or not. A mass cancel defers its
+# first order by frame 38. A first free event at or after 2^32, a time event included, fires
+# the two due cancels, checked by frames 25 and 29, and the two cancels not yet due would be
+# checked by frame 37 if they fired as well. A due bucket rounded down was found at frame 27.
+#
+# The three tasks take about ten minutes each on one core, and each further frame costs more
 # than the one before.
 
 [tasks]
 empty
 seeded
+deferred
 
 [options]
 mode bmc
 empty: depth 43
 seeded: depth 35
+deferred: depth 40
 vcd_sim on
 
 [engines]
@@ -32,6 +42,7 @@ abc bmc3
 [script]
 empty: read_slang -D SYNTHESIS -D BOOK_SEED=0 -D BOOK_FREE_START=171 -f dv/formal/book_formal.f --top amp_book_formal
 seeded: read_slang -D SYNTHESIS -D BOOK_SEED=1 -D BOOK_FREE_START=246 -f dv/formal/book_formal.f --top amp_book_formal
+deferred: read_slang -D SYNTHESIS -D BOOK_SEED=2 -D BOOK_FREE_START=308 -f dv/formal/book_formal.f --top amp_book_formal
 prep -top amp_book_formal
 memory_map
 opt -fast
@@ -39,6 +50,7 @@ async2sync
 chformal -lower
 empty: sim -clock clk -n 171 -w amp_book_formal
 seeded: sim -clock clk -n 246 -w amp_book_formal
+deferred: sim -clock clk -n 308 -w amp_book_formal
 opt -fast
 
 [files]
