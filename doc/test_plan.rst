@@ -47,11 +47,16 @@ Areas
        moves, each move rule with keys built for chosen sets, and random traffic
        over six sets per bank with inserts landing behind the next lookup
    * - store and ladder
-     - ``store_*``, ``ladder_*`` (11)
+     - ``store_*``, ``ladder_*`` (12)
      - free list and session lists against queue models, occupancy and best
-       prices against a model, level search, read-as-zero after reset
+       prices against a model, level search, read-as-zero after reset, and
+       scripted back-to-back sets and clears whose occupancy word, summary bit
+       or best price is written in the cycle a later request or search is
+       accepted, for the same word, another word, side or instrument, right
+       after reset and in the cycle a best-level clear rewrites the best price
+       (``ladder_hazards``)
    * - match core and book
-     - ``book_*`` (72), ``core_*`` (5)
+     - ``book_*`` (73), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
@@ -67,7 +72,10 @@ Areas
        mode against eligible and MRT-protected orders within and across levels,
        in FOK and on crossing replaces, with the fill rate; mass cancels with
        both walk choices, mixed levels in reject and defer mode, DR-6, DR-12 and
-       DR-14, session down, purge and lane down; the third-review cases
+       DR-14, session down, purge and lane down, a level walk past orders of
+       another session of the lane and of the same session number on another
+       lane, with late deferred cancels reporting the keys they were deferred
+       under (``book_walk_keys``); the third-review cases
        (``book_review_*``, each also under backpressure); DR-5, every uncross
        price rule and the uncross time (``book_auction_*``). The ``core_*``
        tests drive deferred cancels, walks, the cancel stream and 256 dwell
@@ -106,10 +114,18 @@ Areas
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes, the book
        invariants and the minimum resting time at one instrument, eight levels
-       and sixteen orders (see Proofs)
+       and sixteen orders, and the timer wheel alone at sixteen slots and
+       entries (see Proofs)
    * - mutants
      - ``make mutants``
      - 40 deliberate one-line faults, each caught by its named test
+   * - gate level
+     - ``make gls``
+     - the engine synthesized at proof size for the slow corner, with zero
+       delay and every register starting unknown, passing the book tests
+       registered at proof size (``book_core_random_small``,
+       ``book_checks_small``, ``book_checks_small_mrt``) against the reference
+       model, without the bound checkers
 
 Proofs
 ======
@@ -125,18 +141,56 @@ The proofs run in SymbiYosys at the proof size of the specification, and
      - what it shows
      - engine and bound
    * - ``seq_dead``
-     - a dead lane never holds back a release
+     - a lane silent for longer than its timeout is no longer live, so it
+       leaves the watermark test
      - ``abc pdr``, unbounded
-   * - ``seq_order``
-     - release order, nothing lost or duplicated, with and without lane
-       timeouts
-     - ``abc bmc3``, depth 15
+   * - ``seq_order``, task ``backpressure``
+     - release order, nothing lost or duplicated, with outputs that stall at
+       will and no lane timeout
+     - ``abc bmc3``, depth 16
+   * - ``seq_order``, task ``timeouts``
+     - the same, with lane timeouts of 1 to 3 cycles and outputs that never
+       stall
+     - ``abc bmc3``, depth 17
    * - ``book``, task ``empty``
      - the book properties below, from an empty book
      - ``abc bmc3``, depth 43
    * - ``book``, task ``seeded``
      - the book properties below, from a book of six resting orders
      - ``abc bmc3``, depth 35
+   * - ``wheel``, task ``bounded``
+     - the timer wheel alone: every pool entry in exactly one place, slot
+       lists linked in push order with counts, heads and tails that match,
+       the free, in-use and high-water counts, the full flag, and a watched
+       entry firing with its pushed data behind exactly the entries of its
+       slot pushed before it
+     - ``abc bmc3``, depth 10
+   * - ``wheel``, task ``pool``
+     - one place per entry, the pool total, the spare refill, the in-use
+       count, the full flag and the high-water register, given that the
+       other wheel properties held in the cycle before
+     - k-induction, unbounded
+
+Sequencer proofs
+----------------
+
+The sequencer harness drives two lanes with strictly increasing 4-bit
+timestamps, heartbeats among the messages, a hold window of 0 to 2 and free
+admin commands. The stream checker is the one bound into every simulation of
+the sequencer. The solver picks one message by lane and place, and the checker
+follows it from acceptance to its release or late reject. The place counters
+of the checker stop at their largest value, so that place is never picked.
+
+The order tasks are bounded. Each further frame costs about twice the one
+before, and the depths keep each task within about four minutes on one core.
+The cover task first reaches a tie released in rank order at step 10, so the
+bounds hold the first few releases after reset.
+
+Two parts of dead-lane exclusion are not proved: the bound of the blocking
+counter, and the release of a held-back message within the hold window after
+its blocking lane dies. Simulation checks them. ``seq_slow_lane`` and
+``seq_stall_timeout`` check the cycle of the death, and ``seq_latency`` the
+release once the watermarks pass.
 
 Book proofs
 -----------
@@ -242,6 +296,23 @@ places of every handle that moved, so it works at every size. The tests
 ``book_checks_small``, ``book_checks_small_mrt`` and ``book_checks_mrt`` run
 crossing random traffic through the book testbench at the proof size and at
 full size, the last two with MRT in reject mode and a dwell of 3 ns.
+
+Wheel proof
+-----------
+
+The wheel harness leaves every input of ``amp_mrt_wheel`` free except for
+three rules of its caller: no push while ``full`` is high, pushes at least four
+cycles apart, and no push while an advance is offered or running. The wheel
+has no refusal of its own, so a push to a full pool is kept out by the
+caller's WHEEL_FULL check, and the proof shows that ``full`` is high in an idle
+wheel exactly when no entry is free. Reset is free after the first cycle.
+
+A shadow in the harness gives every entry its list (a slot, the walked list
+or none) and its place from the list head. The properties are split into
+groups, and each group is asserted in the current cycle with every group
+assumed in the cycle before, which together would make the whole set one
+inductive invariant. Only the pool group closes within the time budget, so
+the other groups rest on the bounded task.
 
 Planned
 =======
