@@ -792,8 +792,9 @@ carries that order's side, order type, instrument, lane, session, client order
 ID, price and filled quantity, its open quantity as the quantity, and leaves
 0. A CANCELLED of an aggressor that STP stopped, a new order or a replace,
 carries the message's price, its open quantity as the quantity and its filled
-quantity. DEFER_LATE carries the cancel's lane, session and client order ID, and the
-instrument and side of the order it named. A MASS_SUMMARY of a lane-down event
+quantity. DEFER_LATE carries the lane, session and client order ID of the cancel
+message, or of the order when a mass cancel deferred it, and the instrument
+and side of the order it named. A MASS_SUMMARY of a lane-down event
 carries only the lane besides its counts. A LANE_REJECT carries the received type,
 reason, lane, session, instrument, timestamp and client order ID, and zero
 elsewhere. The state byte of market data is zero except in state messages.

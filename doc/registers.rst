@@ -219,15 +219,16 @@ The event counter counts every event that leaves the book stages, admin and
 time events included, and the fill counter every fill. Five more count the
 engine's cancels:
 
-* the mass cancel counter counts mass cancels whose walk over the book has
-  finished;
+* the mass cancel counter counts mass cancel messages whose walk over the book
+  has finished, and not the walks of lane-down events;
 * the deferred counter counts cancels placed in the timer wheel;
 * the fired counter counts deferred cancels that took effect when their bucket
   came due;
 * the late counter counts deferred cancels that came due after their order had
   already left the book;
-* the self-trade counter counts orders cancelled by self-trade prevention, in
-  the fill loop and in an uncross.
+* the self-trade counter counts cancels by self-trade prevention, in the fill
+  loop and in an uncross, both of resting orders and of aggressors'
+  remainders.
 
 The uncross counter counts STATE commands that ran an uncross, whatever its
 status, and the relocation counter counts directory entries moved to their
