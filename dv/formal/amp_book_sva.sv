@@ -91,6 +91,9 @@ module amp_book_sva
     input event_t    ev,
     input logic      core_take,
     input ts_t       core_ts,
+    input logic      held_valid,
+    input logic      admin_wait,
+    input ts_t       admin_ts,
     input logic      item_valid,
     input book_out_t item
 );
@@ -466,8 +469,10 @@ module amp_book_sva
   // MINIMUM RESTING TIME
   // ---------------------------------------------------------------------------
   // A deferred cancel keeps the dwell of the cycle it entered the wheel, and
-  // is judged at the time of the event that made it due, the last one the
-  // match core took, since its report carries the start of the due bucket.
+  // is judged at the time of the event that made it due, since its report
+  // carries the start of the due bucket. That event is the one held at issue,
+  // the last the match core took, or else an admin command waiting in
+  // instrument control for the quiet point.
   // An uncross judges age at the last message event before its command.
   typedef struct packed {
     seq_t    seq;
@@ -517,7 +522,7 @@ module amp_book_sva
       removal_judged_ts = state_message_ts[removal_seq];
     end
     if (removal_fired) begin
-      removal_judged_ts = core_ts_q;
+      removal_judged_ts = (admin_wait && !held_valid) ? admin_ts : core_ts_q;
     end
   end
 
@@ -677,6 +682,9 @@ bind amp_engine amp_book_sva u_amp_book_sva (
     .ev                   (ev),
     .core_take            (ctrl_core_vev_valid && core_ctrl_vev_ready),
     .core_ts              (ctrl_core_vev.ev.ts),
+    .held_valid           (u_match_core.held_valid),
+    .admin_wait           (u_match_core.admin_wait),
+    .admin_ts             (u_match_core.admin_ts),
     .item_valid           (u_match_core.u_report.push && u_match_core.u_report.push_ready),
     .item                 (u_match_core.u_report.push_item)
 );
