@@ -158,6 +158,10 @@ The proofs run in SymbiYosys at the proof size of the specification, and
    * - ``book``, task ``seeded``
      - the book properties below, from a book of six resting orders
      - ``abc bmc3``, depth 35
+   * - ``book``, task ``deferred``
+     - the book properties below, in defer mode with STP cancel both, from a
+       book of six resting orders with four cancels waiting in the timer wheel
+     - ``abc bmc3``, depth 40
    * - ``wheel``, task ``bounded``
      - the timer wheel alone: every pool entry in exactly one place, slot
        lists linked in push order with counts, heads and tails that match,
@@ -208,6 +212,15 @@ so the age test borrows between the halves of its subtraction. An event is
 offered as soon as instrument control has handed the previous one on, and the
 egress never stalls. The script depends on no free choice, so it is simulated
 and the solver starts from its end.
+
+The deferred task commits MRT in defer mode with a dwell of 3 ns and STP
+cancel both. It rests the seeded book with the bids 3 ns and the asks 2 ns
+before the bucket that starts at 2^32, then defers a cancel of a bid of lane 0
+and a mass cancel of lane 1. Two of the four waiting cancels are due in that
+bucket and two a bucket later, so a due bucket rounded down would fire the
+latter while their orders are young. The account of each free event is also
+free, so STP can meet a resting order of either lane, and a free event may
+instead be a time event.
 
 The book is settled when no book event is in the stages, the fill loop and the
 uncross are idle and no occupancy change is still on its way to the best prices. The book
@@ -268,8 +281,10 @@ rules:
   that a replace moved in the same event, since the replace passed its own
   MRT check.
 * A DEFERRED cancel is held to the dwell that was live when the cancel entered
-  the timer wheel, not to a dwell committed later, and its report time is the
-  start of its due bucket.
+  the timer wheel, not to a dwell committed later. Its report carries the
+  start of its due bucket, so its age is taken instead at the time of the
+  event that made it due, which is the event held at issue or an admin
+  command waiting in instrument control for the quiet point.
 * An uncross measures age at the last message event before its STATE command.
 * Every other cancel, mass cancels and STP cancels included, is held to the
   instrument's live dwell at its event.
@@ -279,14 +294,23 @@ first event of any kind is checked, and a second event when it is a cancel, a
 replace, a new order that rests or is rejected, or a limit, IOC or market order
 that takes the first order. On the seeded book, one event is checked unless it
 takes three resting orders, is a FOK order that reaches the book or is a mass
-cancel that cancels. Each further frame costs more than the one before, and the
-bounds keep both tasks within about ten minutes on two cores.
+cancel that cancels. On the deferred book, a first event before the bucket
+boundary is checked when it is a cancel, a replace or a new order, with STP or
+not, and a mass cancel up to its first deferral. A first event at or after the
+boundary, a time event included, is checked up to the two due cancels firing
+and the point where the two cancels not yet due would fire. The event itself
+then lies beyond the bound. A planted fault that rounds the due bucket down
+fails the deferred task at frame 27. Each further frame costs more than the
+one before, and the bounds keep each task within about ten minutes on one
+core.
 
-The proofs do not cover defer mode, STP, the call auction, disconnects and
-purges, since the harness runs MRT in reject mode with STP off and sends no
-admin command after its script. Longer sequences, egress backpressure and
-several instruments are not covered either. All of these rest on simulation
-with the bound checker.
+So for one free event after each script, no order younger than its dwell is
+cancelled directly, by a replace, by STP, by a mass cancel or by a deferred
+cancel that fires. The proofs do not cover the call auction, disconnects and
+purges, since the harness sends no admin command after its script, nor a mass
+cancel that cancels eligible orders. Longer sequences, egress backpressure
+and several instruments are not covered either. All of these rest on
+simulation with the bound checker.
 
 The same properties are checked in every simulation of the engine by the bound
 checker ``amp_book_sva``, which the book and top-level file lists include. It
