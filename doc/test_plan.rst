@@ -106,7 +106,7 @@ Areas
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes, the book
        invariants and the minimum resting time at one instrument, eight levels
-       and sixteen orders (see Proofs)
+       and sixteen orders, and the due bucket of a deferred cancel (see Proofs)
    * - mutants
      - ``make mutants``
      - 40 deliberate one-line faults, each caught by its named test
@@ -137,6 +137,14 @@ The proofs run in SymbiYosys at the proof size of the specification, and
    * - ``book``, task ``seeded``
      - the book properties below, from a book of six resting orders
      - ``abc bmc3``, depth 35
+   * - ``mrt_due``, task ``due``
+     - the due bucket that the book stages push for a deferred cancel (see
+       Due bucket proof)
+     - ``smtbmc yices``, k-induction, unbounded
+   * - ``mrt_due``, task ``due_cover``
+     - a pushed deferral whose entry time plus dwell carries into the high
+       half, and one whose sum passes 2^64, are both reachable
+     - ``smtbmc yices``, cover, depth 12
 
 Book proofs
 -----------
@@ -242,6 +250,58 @@ places of every handle that moved, so it works at every size. The tests
 ``book_checks_small``, ``book_checks_small_mrt`` and ``book_checks_mrt`` run
 crossing random traffic through the book testbench at the proof size and at
 full size, the last two with MRT in reject mode and a dwell of 3 ns.
+
+Due bucket proof
+----------------
+
+The due bucket is computed across three book stages. Stage 5 adds the low half
+of the entry time and the dwell and subtracts one, stage 6 adds the carry into
+the high half, stage 7 shifts and stage 8 adds one and pushes. No module short
+of the match core holds all of it, so the harness ``amp_mrt_due_formal``
+instantiates ``amp_core_stage_lookup`` and ``amp_core_stage_update`` wired as
+in the match core, with every other input free, a free directory hold and a
+free fill loop. It keeps the entry time, dwell and event time that the
+decision saw in a shadow that moves with the stage registers, and checks the
+pushed value against them. The bucket shift is chosen once from 6 to 20,
+because a shift change is refused while any order rests.
+
+We write ``E`` for entry time plus dwell, taken 66 bits wide. A push is
+checked when the dwell is 1 to 15 buckets. A zero dwell never defers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - property
+     - meaning
+   * - ``due_formula``
+     - for ``E`` at most 2^64, the pushed bucket is ``(E + 2^shift - 1) >> shift``
+   * - ``due_covers_dwell``
+     - for ``E`` at most 2^64, ``due << shift`` is at least ``E``
+   * - ``due_first_boundary``
+     - for ``E`` at most 2^64, ``(due - 1) << shift`` is below ``E``
+   * - ``due_after_event``, ``due_within_wheel``
+     - when the cancel was ineligible (event time at or after the entry time
+       and less than the dwell after it), the due bucket is 1 to 16 buckets
+       after the event's own bucket, which is the range the timer wheel takes
+   * - ``due_wraps``
+     - for ``E`` above 2^64, the pushed bucket is
+       ``((E - 1) mod 2^64 >> shift) + 1``
+   * - ``stage_6_low``, ``stage_6_high``, ``stage_7_sum``, ``stage_8_shifted``
+     - helper invariants of the partial sums in stages 6 to 8
+
+The last row states what the design does past the end of 64-bit time. The sum
+wraps, and the cancel would fall due in one of the first buckets of time. The
+specification gives no range for timestamps, and this needs an entry time
+within 15 buckets of 2^64 ns, which lies in the year 2554.
+
+Three faults planted in a copy of the RTL each make ``due`` fail: a floor in
+place of the ceiling (no final increment), a missing subtraction of one in
+stage 5, and a dropped carry into the high half in stage 6.
+
+The drain of the wheel ahead of a later bucket (amp_core_hc with
+amp_mrt_wheel) has no proof yet. It rests on simulation with the wheel's bound
+checker.
 
 Planned
 =======
