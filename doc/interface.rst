@@ -464,7 +464,9 @@ A bucket is a timestamp shifted right by the bucket shift. A deferred cancel
 is due in bucket ``((entry_ts + dwell) + 2^shift - 1) >> shift``, the first
 bucket boundary at or after the moment the order becomes eligible under the
 dwell in force when the cancel was deferred. A later commit of another dwell
-does not move it. The
+does not move it. The sum is taken modulo 2^64, so a cancel deferred within
+15 buckets of the end of 64-bit time falls due in one of the first buckets
+and takes effect at the next bucket change. The
 deferral gives one DEFERRED report and marks the order, so that a later
 cancel or replace of it is rejected with CANCEL_PENDING. The timer wheel holds
 4,096 deferred cancels. A cancel that would need a 4,097th place is rejected

@@ -482,8 +482,9 @@ place of the ceiling (no final increment), a missing subtraction of one in
 stage 5, and a dropped carry into the high half in stage 6.
 
 The drain of the wheel ahead of a later bucket (amp_core_hc with
-amp_mrt_wheel) has no proof yet. It rests on simulation with the wheel's bound
-checker.
+amp_mrt_wheel) has no unit proof. Induction over it with the real wheel did
+not return. The deferred task of the book proof covers one drain, bounded,
+and simulation with the wheel's bound checker covers the rest.
 
 Planned
 =======
