@@ -2,7 +2,8 @@
 # Usage: dv/run_test.sh NAME LOG COMMAND
 # Runs COMMAND through bash into LOG and prints "PASS NAME" or "FAIL NAME". The test passes only if
 # COMMAND exits 0 and the last line of LOG that begins with "TEST" is "TEST PASSED". LOG.result
-# holds the verdict. TEST_TIMEOUT (seconds, 1800 if unset) ends a run that hangs.
+# holds the verdict. TEST_TIMEOUT (seconds, 1800 if unset) ends a run that hangs. The CPU time
+# of COMMAND (user and system, in seconds) is written to LOG before the verdict line.
 set -u
 
 if [ $# -ne 3 ]; then
@@ -16,7 +17,8 @@ command=$3
 mkdir -p "$(dirname "$log")"
 rm -f "$log.result"
 
-timeout "${TEST_TIMEOUT:-1800}" bash -c "$command" >"$log" 2>&1
+TIMEFORMAT='run_test: cpu time %U s user, %S s system'
+{ time timeout "${TEST_TIMEOUT:-1800}" bash -c "$command" >"$log" 2>&1; } 2>>"$log"
 status=$?
 last=$(grep -a -E '^TEST' "$log" | tail -n 1)
 
