@@ -23,11 +23,13 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -O2 -mcx16
 
 TEST_DIR := $(BUILD)/test
+SIM_CACHE ?= $(BUILD)/sim-cache
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_ENFORCE ?= 1
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS ?= $(wildcard dv/formal/*.sby)
+MUTANT_DIR ?= $(BUILD)/mutants
 MODEL_DIR := $(BUILD)/model
 MURPHI_MODELS ?= $(wildcard dv/murphi/*.m)
 SYNTH_DIR := $(BUILD)/synth
@@ -36,6 +38,14 @@ EQUIV_DIR := $(BUILD)/equiv
 
 TESTS :=
 include $(wildcard dv/*/tests.mk)
+
+# PARALLEL JOBS
+# Every phase takes its jobs from the one pool of make, so the phases of make ci run side by side.
+# An explicit -j on the command line wins over JOBS.
+JOBS ?= $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
 
 .PHONY: all ci lint test elab model formal coverage mutants synth equiv pnr tools clean
 
@@ -59,7 +69,7 @@ lint:
 	exit $$status
 
 # TESTS
-# Every test of TESTS runs on its own; the summary line counts the verdicts.
+# Every test of TESTS runs on its own, and the summary line counts the verdicts.
 define summarize
 pass=0; fail=0; \
 for name in $(TESTS); do \
@@ -76,16 +86,29 @@ endef
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/*.result
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(TESTS))
+	@$(MAKE) --no-print-directory $(addprefix test-,$(TESTS)) TEST_ORDER=1
 	@$(call summarize,$(TEST_DIR))
 
 test-%:
-	@dv/run_test.sh $* $(TEST_DIR)/$*.log '$(call sim_command,$($*_TOP),$($*_F),$($*_ARGS))'
+	@dv/run_test.sh $* $(TEST_DIR)/$*.log '$(call sim_command,$($*_TOP),$($*_F),$($*_ARGS),$(SIM_CACHE))'
+
+# In make test every other test of a testbench and file list waits for the first one, which leaves
+# the compiled testbench in SIM_CACHE. Run alone, a test compiles or loads it itself.
+define wait_for_first
+$(if $(first.$(2)),test-$(1): | test-$(first.$(2)),first.$(2) := $(1))
+endef
+
+ifeq ($(TEST_ORDER),1)
+$(foreach name,$(TESTS),$(eval $(call wait_for_first,$(name),$($(name)_TOP)@$($(name)_F))))
+endif
 
 # MUTANTS
-# Each row of the fault table runs its test on its own copy of the RTL, JOBS rows at a time.
+# Each row of the fault table runs its test on its own copy of the RTL.
 mutants:
-	@JOBS=$(JOBS) dv/mutants/run.sh
+	+@MUTANT_DIR=$(MUTANT_DIR) dv/mutants/run.sh
+
+mutant-%:
+	@MUTANT_DIR=$(MUTANT_DIR) dv/mutants/run.sh --one $*
 
 # SYNTHESIS LINT
 elab:
@@ -111,38 +134,57 @@ model:
 
 # FORMAL PROOFS
 # sby runs in the folder of each .sby file, so [files] paths are relative to it. It exits 0
-# only if every task passed, so an undecided proof or a missing engine fails.
+# only if every task passed, so an undecided proof or a missing engine fails. Its tasks take
+# their jobs from the pool of make.
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_PROOFS)))
+
 formal:
 	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/*.result
 	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: no dv/formal/*.sby proof found"; exit 1; fi
-	@status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  if (cd $$(dirname $$proof) && $(SBY) -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name \
-	      $$(basename $$proof)) > $(FORMAL_DIR)/$$name.log 2>&1; then \
-	    echo "PASS $$name"; \
-	  else \
-	    echo "FAIL $$name (see $(FORMAL_DIR)/$$name.log)"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory $(addprefix formal-,$(FORMAL_NAMES))
+	@for name in $(FORMAL_NAMES); do \
+	  [ "$$(cat $(FORMAL_DIR)/$$name.result 2>/dev/null)" = PASS ] || exit 1; \
+	done
+
+formal-%: dv/formal/%.sby
+	+@mkdir -p $(FORMAL_DIR)
+	+@if (cd dv/formal && $(SBY) -f --prefix $(CURDIR)/$(FORMAL_DIR)/$* $*.sby) \
+	    > $(FORMAL_DIR)/$*.log 2>&1; then \
+	  echo PASS > $(FORMAL_DIR)/$*.result; echo "PASS $*"; \
+	else \
+	  echo FAIL > $(FORMAL_DIR)/$*.result; echo "FAIL $* (see $(FORMAL_DIR)/$*.log)"; \
+	fi
 
 # COVERAGE
-# Each testbench is built once by Verilator with line coverage, which also counts every branch
-# arm, and every test then runs from a random start state.
-VERILATOR_COVERAGE_FLAGS ?= --binary --timing --assert --coverage-line -Wno-fatal --quiet \
-  --timescale 1ns/1ps -j 2
+# Verilator builds each testbench and file list once with line coverage, which also counts every
+# branch arm, and every test then runs from its build with a random start state. A failed build
+# leaves no binary, so each of its tests fails.
+VERILATOR_COVERAGE_FLAGS ?= --cc --exe --main --timing --assert --coverage-line -Wno-fatal --quiet \
+  --timescale 1ns/1ps
+coverage_build = $($(1)_TOP)-$(subst /,-,$(basename $($(1)_F)))
+
+# Where ccache is installed, the Verilator runtime is compiled once and every other build takes
+# it from the cache.
+OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+define coverage_rules
+coverage-test-$(1): coverage-build-$(2)
+coverage_top.$(2) := $($(1)_TOP)
+coverage_list.$(2) := $($(1)_F)
+endef
+
+$(foreach name,$(TESTS),$(eval $(call coverage_rules,$(name),$(call coverage_build,$(name)))))
 
 coverage:
+	@rm -rf $(COVERAGE_DIR)
 	@mkdir -p $(COVERAGE_DIR)
-	@rm -f $(COVERAGE_DIR)/*.result $(COVERAGE_DIR)/*.dat
-	@printf '%s\n' $(foreach name,$(TESTS),'$(name) $($(name)_TOP) $($(name)_F) $($(name)_ARGS)') | \
-	  VERILATOR='$(VERILATOR)' VERILATOR_FLAGS='$(VERILATOR_COVERAGE_FLAGS)' \
-	  dv/coverage_run.sh $(COVERAGE_DIR) $(JOBS)
-	@($(call summarize,$(COVERAGE_DIR))); echo $$? > $(COVERAGE_DIR)/tests.status
+	@$(MAKE) --no-print-directory $(addprefix coverage-test-,$(TESTS))
+	@($(call summarize,$(COVERAGE_DIR))) > $(COVERAGE_DIR)/tests.txt; echo $$? > $(COVERAGE_DIR)/tests.status
+	@sed 's/^/coverage: /' $(COVERAGE_DIR)/tests.txt
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat
 	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
-	@rm -rf $(COVERAGE_DIR)/annotated
 	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log
 	@dv/coverage_summary.sh $(COVERAGE_DIR)/merged.info rtl/ | tee $(COVERAGE_DIR)/report.txt
@@ -156,6 +198,22 @@ coverage:
 	  echo "coverage: below $(COVERAGE_MIN)% (threshold not yet enforced)"; \
 	fi
 	@exit $$(cat $(COVERAGE_DIR)/tests.status)
+
+# The C++ compile of each build is a sub-make, so it takes its jobs from the same pool.
+coverage-build-%:
+	@mkdir -p $(COVERAGE_DIR)
+	@if $(VERILATOR) $(VERILATOR_COVERAGE_FLAGS) -Mdir $(COVERAGE_DIR)/$* \
+	    --top-module $(coverage_top.$*) -f $(coverage_list.$*) -o sim > $(COVERAGE_DIR)/$*.build.log 2>&1 && \
+	  $(MAKE) -s --no-print-directory -C $(COVERAGE_DIR)/$* -f V$(coverage_top.$*).mk \
+	    OBJCACHE=$(OBJCACHE) >> $(COVERAGE_DIR)/$*.build.log 2>&1; then :; \
+	else \
+	  echo "coverage: build of $* failed (see $(COVERAGE_DIR)/$*.build.log)"; \
+	fi
+
+coverage-test-%:
+	@dv/run_test.sh $* $(COVERAGE_DIR)/$*.log '$(COVERAGE_DIR)/$(call coverage_build,$*)/sim \
+	  +verilator+seed+1 +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/$*.dat \
+	  $($*_ARGS)'
 
 # SYNTHESIS
 synth: check-flow-home

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/run.sh [--record] [ID...]
 # Applies each row of dv/mutants/mutants.tsv (or only the named ones) to its own copy of rtl/ in
-# build/mutants/ID and runs the row's test on that copy through make, JOBS rows at a time. Each
+# build/mutants/ID and runs the row's test on that copy through make. The rows are targets of
+# make (mutant-ID), so they run JOBS at a time or in the job pool of a calling make. Each
 # row ends as killed, equivalent (a survivor that eqy proves equal to the unchanged RTL), survived,
 # no-build, timeout or stale (its line is gone or no longer holds the old text). The run fails if
 # a row survived without a waiver or did not build or run.
@@ -13,7 +14,12 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 build=${MUTANT_DIR:-build/mutants}
 timeout_s=${MUTANT_TIMEOUT:-900}
-unset MAKEFLAGS MFLAGS MAKELEVEL
+export MUTANT_DIR=$build
+
+# A row calls make afresh, without the options or the job pool of the make that runs the rows.
+row_make() {
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory "$@"
+}
 
 field() {
   awk -F'\t' -v id="$1" -v column="$2" '$1 == id { print $column }' "$table"
@@ -74,7 +80,7 @@ run_one() {
 
   # FILE LIST
   if [ -z "${outcome:-}" ]; then
-    list=$(make -s --no-print-directory --eval "test-list: ; @echo \$(${test}_F)" test-list)
+    list=$(row_make --eval "test-list: ; @echo \$(${test}_F)" test-list)
     if [ -z "$list" ] || [ ! -f "$list" ]; then
       outcome=error
       detail="test $test has no file list"
@@ -93,7 +99,7 @@ run_one() {
 
   # TEST
   if [ -z "${outcome:-}" ]; then
-    TEST_TIMEOUT=$timeout_s make -s --no-print-directory "test-$test" TEST_DIR="$dir" \
+    TEST_TIMEOUT=$timeout_s row_make "test-$test" TEST_DIR="$dir" SIM_CACHE= \
       "${test}_F=$dir/$test.f" >/dev/null 2>&1
     status=$(sed -n 's/^run_test: exit status \([0-9]*\),.*/\1/p' "$dir/$test.log" | tail -n 1)
     last=$(grep -a -E '^TEST' "$dir/$test.log" | tail -n 1)
@@ -158,7 +164,7 @@ done
 # RUN
 mkdir -p "$build"
 start=$(date +%s)
-printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-$(nproc)}" -n 1 "$0" --one
+make -s --no-print-directory "${ids[@]/#/mutant-}"
 elapsed=$(($(date +%s) - start))
 
 # SUMMARY
