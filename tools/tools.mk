@@ -2,12 +2,14 @@
 # and router (laypnr). The Makefile reaches them only through the variables and functions here.
 
 TOOLS := poppy gatesyn eqcheck laypnr
-JOBS ?= $(shell nproc)
 
 # SIMULATOR
-# $(call sim_command,TOP,FILE_LIST,PLUSARGS)
+# $(call sim_command,TOP,FILE_LIST,PLUSARGS[,CACHE_DIR])
+# With a cache folder, poppy keeps the compiled testbench there under a name made from its
+# options, not its plusargs, and the next run with the same options loads it. It checks the
+# sources first and compiles again when one changed, so a cache is never stale.
 SIM_FLAGS ?= --timescale 1ns/1ps --seed 1
-sim_command = poppy sim $(SIM_FLAGS) --top $(1) -f $(2) $(3)
+sim_command = poppy sim $(SIM_FLAGS) $(if $(4),--cache $(4)) --top $(1) -f $(2) $(3)
 
 # ASAP7 LIBRARIES
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
