@@ -103,9 +103,11 @@ $(foreach name,$(TESTS),$(eval $(call wait_for_first,$(name),$($(name)_TOP)@$($(
 endif
 
 # MUTANTS
-# Each row of the fault table runs its test on its own copy of the RTL.
+# Each row of the fault table (or of MUTANTS, if set) runs its test on its own copy of the RTL.
+MUTANTS ?=
+
 mutants:
-	+@MUTANT_DIR=$(MUTANT_DIR) dv/mutants/run.sh
+	+@MUTANT_DIR=$(MUTANT_DIR) dv/mutants/run.sh $(MUTANTS)
 
 mutant-%:
 	@MUTANT_DIR=$(MUTANT_DIR) dv/mutants/run.sh --one $*
@@ -159,9 +161,11 @@ formal-%: dv/formal/%.sby
 # COVERAGE
 # Verilator builds each testbench and file list once with line coverage, which also counts every
 # branch arm, and every test then runs from its build with a random start state. A failed build
-# leaves no binary, so each of its tests fails.
+# leaves no binary, so each of its tests fails. The C++ of a build is joined into two units, as
+# the build mode of Verilator does with -j 2, because one unit per file took half as much CPU
+# time again.
 VERILATOR_COVERAGE_FLAGS ?= --cc --exe --main --timing --assert --coverage-line -Wno-fatal --quiet \
-  --timescale 1ns/1ps
+  --timescale 1ns/1ps --output-groups 2
 coverage_build = $($(1)_TOP)-$(subst /,-,$(basename $($(1)_F)))
 
 # Where ccache is installed, the Verilator runtime is compiled once and every other build takes
@@ -199,7 +203,8 @@ coverage:
 	fi
 	@exit $$(cat $(COVERAGE_DIR)/tests.status)
 
-# The C++ compile of each build is a sub-make, so it takes its jobs from the same pool.
+# The C++ compile of each build is a sub-make, so it takes its jobs from the same pool. The second
+# line of the .times file is the CPU time of the build (user, system).
 coverage-build-%:
 	@mkdir -p $(COVERAGE_DIR)
 	@if $(VERILATOR) $(VERILATOR_COVERAGE_FLAGS) -Mdir $(COVERAGE_DIR)/$* \
@@ -208,7 +213,8 @@ coverage-build-%:
 	    OBJCACHE=$(OBJCACHE) >> $(COVERAGE_DIR)/$*.build.log 2>&1; then :; \
 	else \
 	  echo "coverage: build of $* failed (see $(COVERAGE_DIR)/$*.build.log)"; \
-	fi
+	fi; \
+	times > $(COVERAGE_DIR)/$*.build.times
 
 coverage-test-%:
 	@dv/run_test.sh $* $(COVERAGE_DIR)/$*.log '$(COVERAGE_DIR)/$(call coverage_build,$*)/sim \
