@@ -162,8 +162,8 @@ formal-%: dv/formal/%.sby
 # Verilator builds each testbench and file list once with line coverage, which also counts every
 # branch arm, and every test then runs from its build with a random start state. A failed build
 # leaves no binary, so each of its tests fails. The C++ of a build is joined into two units, as
-# the build mode of Verilator does with -j 2, because one unit per file took half as much CPU
-# time again.
+# the build mode of Verilator does with -j 2, because one unit per file took about 50% more CPU
+# time.
 VERILATOR_COVERAGE_FLAGS ?= --cc --exe --main --timing --assert --coverage-line -Wno-fatal --quiet \
   --timescale 1ns/1ps --output-groups 2
 coverage_build = $($(1)_TOP)-$(subst /,-,$(basename $($(1)_F)))
