@@ -167,7 +167,10 @@ A cancel by handle of a mass cancel is judged by its order's entry time in
 stage 5, because the order's level record arrives only in stage 6. If that
 record, realigned to the mass cancel's bucket and masked by the instrument's
 live settings, is clear, stage 6 turns a deferral or a kept order into a
-cancel.
+cancel. The ladder makes this check while the record enters its output
+register, with the bucket and mask of the event then in stage 5, and stage 6
+receives a single flag. The decision and the writes that follow it therefore
+do not wait on the realignment.
 
 The timer wheel has 16 slots, each a FIFO list in a pool of 4,096 entries
 held in RAM with its own free list. Slot heads, tails and counts are flops.

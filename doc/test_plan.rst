@@ -49,7 +49,8 @@ Areas
    * - store and ladder
      - ``store_*``, ``ladder_*`` (11)
      - free list and session lists against queue models, occupancy and best
-       prices against a model, level search, read-as-zero after reset
+       prices against a model, level search, the clear flag of MRT reads
+       against a model of the realigned bitmap, read-as-zero after reset
    * - match core and book
      - ``book_*`` (72), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at

@@ -25,9 +25,7 @@ module amp_core_stage_update
     output logic                           mrt_old_occupied,
     output bucket_stamp_t                  mrt_old_stamp,
     input  level_mrt_t                     mrt_old_aligned,
-    output level_mrt_t                     mrt_mass_stored,
-    output logic                           mrt_mass_occupied,
-    output bucket_stamp_t                  mrt_mass_stamp,
+    output bucket_stamp_t                  mrt_mass_stamp,      // of the event in stage 5
     output logic          [MrtBuckets-1:0] mrt_mass_live_mask,
     input  logic                           mrt_mass_clear,
 
@@ -107,6 +105,7 @@ module amp_core_stage_update
   book_ev_t     event_6_out;
   logic         fresh_q;  // first cycle of the event in stage 6
   logic         done_q;  // fill loop result captured
+  logic         mass_blocked_q;  // mass cancel held by MRT
   fill_result_t result_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,14 +113,19 @@ module amp_core_stage_update
       for (int k = 0; k < UpdateStages; k++) begin
         valid_q[k] <= 1'b0;
       end
-      fresh_q <= 1'b0;
-      done_q  <= 1'b0;
+      fresh_q        <= 1'b0;
+      done_q         <= 1'b0;
+      mass_blocked_q <= 1'b0;
     end else begin
       if (advance) begin
         valid_q[0] <= decided_valid;
         for (int k = 1; k < UpdateStages; k++) begin
           valid_q[k] <= valid_q[k-1];
         end
+        mass_blocked_q <= decided_valid && decided_event.op == OP_HCANCEL &&
+                          decided_event.hc_kind == HC_MASS &&
+                          (decided_event.hc_count == WALK_COUNT_DEFERRED ||
+                           decided_event.hc_count == WALK_COUNT_KEPT);
       end
       fresh_q <= advance && decided_valid;
       if (advance) begin
@@ -155,19 +159,14 @@ module amp_core_stage_update
   // The order's level arrives only in stage 6, so stage 5 judges a mass
   // cancel's order by entry time alone and a clear level bitmap turns a
   // deferral or a kept order into a cancel here. A cancel by handle never
-  // waits in stage 6, so the level is used as read.
-  logic mass_blocked;
+  // waits in stage 6, so the level is used as read. The ladder checks the
+  // bitmap before its output register, with the bucket and mask of the event
+  // then in stage 5, which is the event that the read belongs to.
   logic mass_bitmap_eligible;
 
-  assign mrt_mass_stored = mrt_rdata;
-  assign mrt_mass_occupied = ptr_rd_occupied;
-  assign mrt_mass_stamp = event_q[0].stamp;
-  assign mrt_mass_live_mask = mrt_read_mask(event_q[0].vev.cfg.mrt_clear_from);
-
-  assign mass_blocked = valid_q[0] && event_q[0].op == OP_HCANCEL && event_q[0].hc_kind == HC_MASS &&
-                        (event_q[0].hc_count == WALK_COUNT_DEFERRED ||
-                         event_q[0].hc_count == WALK_COUNT_KEPT);
-  assign mass_bitmap_eligible = mass_blocked && mrt_mass_clear;
+  assign mrt_mass_stamp = decided_event.stamp;
+  assign mrt_mass_live_mask = mrt_read_mask(decided_event.vev.cfg.mrt_clear_from);
+  assign mass_bitmap_eligible = mass_blocked_q && mrt_mass_clear;
 
   always_comb begin
     event_6 = event_q[0];

@@ -124,6 +124,9 @@ module amp_engine
   level_addr_t                             core_ladder_mrt_addr;
   level_mrt_t                              core_ladder_mrt_wdata;
   level_mrt_t                              ladder_core_mrt_rdata;
+  bucket_stamp_t                           core_ladder_mrt_rd_stamp;
+  logic               [    MrtBuckets-1:0] core_ladder_mrt_rd_live_mask;
+  logic                                    ladder_core_mrt_rd_clear;
   logic                                    core_ladder_occ_valid;
   logic                                    ladder_core_occ_ready;
   occ_req_t                                core_ladder_occ;
@@ -255,6 +258,9 @@ module amp_engine
       .mrt_addr         (core_ladder_mrt_addr),
       .mrt_wdata        (core_ladder_mrt_wdata),
       .mrt_rdata        (ladder_core_mrt_rdata),
+      .mrt_rd_stamp     (core_ladder_mrt_rd_stamp),
+      .mrt_rd_live_mask (core_ladder_mrt_rd_live_mask),
+      .mrt_rd_clear     (ladder_core_mrt_rd_clear),
       .occ_valid        (core_ladder_occ_valid),
       .occ_ready        (ladder_core_occ_ready),
       .occ              (core_ladder_occ),
@@ -361,6 +367,9 @@ module amp_engine
       .mrt_addr         (core_ladder_mrt_addr),
       .mrt_wdata        (core_ladder_mrt_wdata),
       .mrt_rdata        (ladder_core_mrt_rdata),
+      .mrt_rd_stamp     (core_ladder_mrt_rd_stamp),
+      .mrt_rd_live_mask (core_ladder_mrt_rd_live_mask),
+      .mrt_rd_clear     (ladder_core_mrt_rd_clear),
       .occ_valid        (core_ladder_occ_valid),
       .occ_ready        (ladder_core_occ_ready),
       .occ              (core_ladder_occ),

@@ -88,6 +88,9 @@ module amp_match_core
     output level_addr_t                             mrt_addr,
     output level_mrt_t                              mrt_wdata,
     input  level_mrt_t                              mrt_rdata,
+    output bucket_stamp_t                           mrt_rd_stamp,
+    output logic               [    MrtBuckets-1:0] mrt_rd_live_mask,
+    input  logic                                    mrt_rd_clear,
     output logic                                    occ_valid,
     input  logic                                    occ_ready,
     output occ_req_t                                occ,
@@ -178,10 +181,6 @@ module amp_match_core
   logic                                                       mrt_old_occupied;
   bucket_stamp_t                                              mrt_old_stamp;
   level_mrt_t                                                 mrt_old_aligned;
-  level_mrt_t                                                 mrt_mass_stored;
-  logic                                                       mrt_mass_occupied;
-  bucket_stamp_t                                              mrt_mass_stamp;
-  logic              [          MrtBuckets-1:0]               mrt_mass_live_mask;
   logic                                                       mrt_mass_clear;
 
   // update stages
@@ -500,13 +499,10 @@ module amp_match_core
       .old_stored       (mrt_old_stored),
       .old_occupied     (mrt_old_occupied),
       .old_stamp        (mrt_old_stamp),
-      .old_aligned      (mrt_old_aligned),
-      .mass_stored      (mrt_mass_stored),
-      .mass_occupied    (mrt_mass_occupied),
-      .mass_stamp       (mrt_mass_stamp),
-      .mass_live_mask   (mrt_mass_live_mask),
-      .mass_clear       (mrt_mass_clear)
+      .old_aligned      (mrt_old_aligned)
   );
+
+  assign mrt_mass_clear = ptr_rd_occupied && mrt_rd_clear;
 
   amp_core_stage_update u_update (
       .clk               (clk),
@@ -526,10 +522,8 @@ module amp_match_core
       .mrt_old_occupied  (mrt_old_occupied),
       .mrt_old_stamp     (mrt_old_stamp),
       .mrt_old_aligned   (mrt_old_aligned),
-      .mrt_mass_stored   (mrt_mass_stored),
-      .mrt_mass_occupied (mrt_mass_occupied),
-      .mrt_mass_stamp    (mrt_mass_stamp),
-      .mrt_mass_live_mask(mrt_mass_live_mask),
+      .mrt_mass_stamp    (mrt_rd_stamp),
+      .mrt_mass_live_mask(mrt_rd_live_mask),
       .mrt_mass_clear    (mrt_mass_clear),
       .level_wr_en       (update_level_wr_en),
       .level_wr_addr     (update_level_wr_addr),

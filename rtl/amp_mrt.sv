@@ -31,14 +31,7 @@ module amp_mrt
     input  level_mrt_t    old_stored,
     input  logic          old_occupied,
     input  bucket_stamp_t old_stamp,
-    output level_mrt_t    old_aligned,
-
-    // level of a mass cancel's order as read, clear when no bit under the mask is set
-    input  level_mrt_t                     mass_stored,
-    input  logic                           mass_occupied,
-    input  bucket_stamp_t                  mass_stamp,
-    input  logic          [MrtBuckets-1:0] mass_live_mask,
-    output logic                           mass_clear
+    output level_mrt_t    old_aligned
 );
 
   // ---------------------------------------------------------------------------
@@ -60,30 +53,9 @@ module amp_mrt
   // ---------------------------------------------------------------------------
   // REALIGNMENT
   // ---------------------------------------------------------------------------
-  // An empty level reads as a fresh record. Realignment only moves the bits
-  // by the bucket distance, and the live dwell is applied when the bitmap is
-  // read, so a commit never has to touch the level records. A distance that
-  // aliases modulo the stamp width leaves extra bits set, which is safe.
-  function automatic logic [MrtBuckets-1:0] realign(input level_mrt_t stored, input logic occupied,
-                                                    input bucket_stamp_t now);
-    bucket_stamp_t distance;
-
-    distance = now - stored.stamp;
-    if (!occupied || distance >= BucketStampWidth'(MrtBuckets)) begin
-      return '0;
-    end
-    return stored.bitmap << distance[3:0];
-  endfunction
-
-  assign new_aligned = '{bitmap: realign(new_stored, new_occupied, new_stamp), stamp: new_stamp};
-  assign old_aligned = '{bitmap: realign(old_stored, old_occupied, old_stamp), stamp: old_stamp};
-
-  // ---------------------------------------------------------------------------
-  // MASS CANCEL CHECK
-  // ---------------------------------------------------------------------------
-  logic [MrtBuckets-1:0] mass_bitmap;
-
-  assign mass_bitmap = realign(mass_stored, mass_occupied, mass_stamp);
-  assign mass_clear  = mass_occupied && (mass_bitmap & mass_live_mask) == '0;
+  assign new_aligned.bitmap = mrt_realign(new_stored, new_occupied, new_stamp);
+  assign new_aligned.stamp = new_stamp;
+  assign old_aligned.bitmap = mrt_realign(old_stored, old_occupied, old_stamp);
+  assign old_aligned.stamp = old_stamp;
 
 endmodule

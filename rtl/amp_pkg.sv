@@ -692,4 +692,19 @@ package amp_pkg;
     return MrtBuckets'((17'd1 << clear_from) - 17'd1);
   endfunction
 
+  // An empty level reads as a fresh record. Realignment only moves the bits
+  // by the bucket distance, and the live dwell is applied when the bitmap is
+  // read, so a commit never has to touch the level records. A distance that
+  // aliases modulo the stamp width leaves extra bits set, which is safe.
+  function automatic logic [MrtBuckets-1:0] mrt_realign(
+      input level_mrt_t stored, input logic occupied, input bucket_stamp_t now);
+    bucket_stamp_t distance;
+
+    distance = now - stored.stamp;
+    if (!occupied || distance >= BucketStampWidth'(MrtBuckets)) begin
+      return '0;
+    end
+    return stored.bitmap << distance[3:0];
+  endfunction
+
 endpackage

@@ -21,6 +21,9 @@ module amp_price_ladder
     input  level_addr_t                             mrt_addr,
     input  level_mrt_t                              mrt_wdata,
     output level_mrt_t                              mrt_rdata,
+    input  bucket_stamp_t                           mrt_rd_stamp,
+    input  logic               [    MrtBuckets-1:0] mrt_rd_live_mask,
+    output logic                                    mrt_rd_clear,
     input  logic                                    occ_valid,
     output logic                                    occ_ready,
     input  occ_req_t                                occ,
@@ -39,7 +42,9 @@ module amp_price_ladder
   // ---------------------------------------------------------------------------
   // LEVEL RECORDS
   // ---------------------------------------------------------------------------
-  // Each RAM has an output register, which makes up the two-cycle read.
+  // Each RAM has an output register, which makes up the two-cycle read. The
+  // bitmap is also checked against the live mask before its register, because
+  // the stage-6 decision of a mass cancel cannot wait for the realignment.
   level_ptr_t ptr_ram_rdata;
   agg_qty_t   agg_ram_rdata;
   level_mrt_t mrt_ram_rdata;
@@ -103,7 +108,8 @@ module amp_price_ladder
       agg_rdata <= agg_ram_rdata;
     end
     if (mrt_read_q) begin
-      mrt_rdata <= mrt_ram_rdata;
+      mrt_rdata    <= mrt_ram_rdata;
+      mrt_rd_clear <= (mrt_realign(mrt_ram_rdata, 1'b1, mrt_rd_stamp) & mrt_rd_live_mask) == '0;
     end
   end
 

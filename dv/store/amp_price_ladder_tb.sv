@@ -28,11 +28,14 @@ module amp_price_ladder_tb;
   level_addr_t                             mrt_addr = '0;
   level_mrt_t                              mrt_wdata = '0;
   level_mrt_t                              mrt_rdata;
+  bucket_stamp_t                           mrt_rd_stamp = '0;
+  logic               [    MrtBuckets-1:0] mrt_rd_live_mask = '0;
+  logic                                    mrt_rd_clear;
   logic                                    occ_valid = 1'b0;
   logic                                    occ_ready;
   occ_req_t                                occ = '0;
-  best_t                                   best_bid            [NumInstruments];
-  best_t                                   best_ask            [NumInstruments];
+  best_t                                   best_bid              [NumInstruments];
+  best_t                                   best_ask              [NumInstruments];
   logic               [NumInstruments-1:0] best_busy;
   logic                                    search_valid = 1'b0;
   level_search_req_t                       search_req = '0;
@@ -61,6 +64,9 @@ module amp_price_ladder_tb;
       .mrt_addr(mrt_addr),
       .mrt_wdata(mrt_wdata),
       .mrt_rdata(mrt_rdata),
+      .mrt_rd_stamp(mrt_rd_stamp),
+      .mrt_rd_live_mask(mrt_rd_live_mask),
+      .mrt_rd_clear(mrt_rd_clear),
       .occ_valid(occ_valid),
       .occ_ready(occ_ready),
       .occ(occ),
@@ -81,9 +87,9 @@ module amp_price_ladder_tb;
   // ---------------------------------------------------------------------------
   // OCCUPANCY MODEL
   // ---------------------------------------------------------------------------
-  bit          occupied          [NumInstruments] [2] [NumLevels];
-  int unsigned side_count        [NumInstruments] [2];
-  best_t       model_best        [NumInstruments] [2];
+  bit          occupied          [NumInstruments]                                 [2] [NumLevels];
+  int unsigned side_count        [NumInstruments]                                 [2];
+  best_t       model_best        [NumInstruments]                                 [2];
   longint      last_accept       [NumInstruments];
   int unsigned max_settle = 0;
   int unsigned occ_accepts = 0;
@@ -91,6 +97,7 @@ module amp_price_ladder_tb;
   int unsigned search_checks = 0;
   int unsigned found_checks = 0;
   int unsigned flag_checks = 0;
+  int unsigned mrt_clear_checks  [             2] = '{0, 0};  // by expected value
 
   function automatic void model_reset();
     for (int unsigned i = 0; i < NumInstruments; i++) begin
@@ -179,9 +186,20 @@ module amp_price_ladder_tb;
   agg_qty_t           agg_expect_q         [2];
   bit                 mrt_expect_valid_q   [2];
   level_mrt_t         mrt_expect_q         [2];
+  bit                 mrt_clear_expect_q;
   bit                 search_expect_valid_q[3];
   level_search_resp_t search_expect_q      [3];
   level_search_req_t  search_req_q         [3];
+
+  // no order of the record entered a bucket that the mask still counts as young
+  function automatic bit model_mrt_clear(level_mrt_t record, bucket_stamp_t now,
+                                         logic [MrtBuckets-1:0] mask);
+    int unsigned age = 32'(bucket_stamp_t'(now - record.stamp));
+    for (int unsigned k = 0; k < MrtBuckets; k++) begin
+      if (record.bitmap[k] && k + age < MrtBuckets && mask[k+age]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   function automatic void pipes_reset();
     for (int k = 0; k < 2; k++) begin
@@ -214,6 +232,17 @@ module amp_price_ladder_tb;
     end
     if (agg_expect_valid_q[1] && agg_rdata != agg_expect_q[1]) fail("aggregate mismatch");
     if (mrt_expect_valid_q[1] && mrt_rdata != mrt_expect_q[1]) fail("MRT record mismatch");
+    if (mrt_expect_valid_q[1]) begin
+      mrt_clear_checks[mrt_clear_expect_q]++;
+      if (mrt_rd_clear != mrt_clear_expect_q) begin
+        fail($sformatf(
+             "MRT clear flag %0b of record %p, expected %0b",
+             mrt_rd_clear,
+             mrt_expect_q[1],
+             mrt_clear_expect_q
+             ));
+      end
+    end
 
     // searches issued three cycles ago
     if (search_resp_valid != search_expect_valid_q[2]) begin
@@ -275,6 +304,7 @@ module amp_price_ladder_tb;
     agg_expect_q[1] = agg_expect_q[0];
     mrt_expect_valid_q[1] = mrt_expect_valid_q[0];
     mrt_expect_q[1] = mrt_expect_q[0];
+    mrt_clear_expect_q = model_mrt_clear(mrt_expect_q[0], mrt_rd_stamp, mrt_rd_live_mask);
     for (int k = 2; k > 0; k--) begin
       search_expect_valid_q[k] = search_expect_valid_q[k-1];
       search_expect_q[k] = search_expect_q[k-1];
@@ -397,6 +427,11 @@ module amp_price_ladder_tb;
     mrt_we <= chance(write_percent);
     mrt_addr <= random_level_addr();
     mrt_wdata <= level_mrt_t'(random_bits());
+    mrt_rd_stamp <= bucket_stamp_t'($urandom);
+    if (mrt_expect_valid_q[0] && chance(80)) begin
+      mrt_rd_stamp <= mrt_expect_q[0].stamp + bucket_stamp_t'(random_below(MrtBuckets + 2));
+    end
+    mrt_rd_live_mask <= MrtBuckets'((17'd1 << random_below(MrtBuckets + 1)) - 17'd1);
     search_valid <= chance(search_percent);
     search_req <= '{
         instrument: instr_t'(hot_instruments[random_below(hot_instruments.size())]),
@@ -581,6 +616,7 @@ module amp_price_ladder_tb;
     $display("occ requests %0d (best clears %0d), searches %0d (found %0d), flags %0d",
              occ_accepts, best_clears, search_checks, found_checks, flag_checks);
     $display("best prices final at most %0d cycles after acceptance", max_settle);
+    $display("MRT clear flags %0d set, %0d clear", mrt_clear_checks[1], mrt_clear_checks[0]);
     if (max_settle > BestSettle) fail($sformatf("best prices took %0d cycles", max_settle));
     finish_test();
   end
