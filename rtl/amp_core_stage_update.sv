@@ -259,53 +259,25 @@ module amp_core_stage_update
   // ---------------------------------------------------------------------------
   // STAGE 6: AGGREGATE SUMS
   // ---------------------------------------------------------------------------
-  // The high part of the level aggregate is stepped up and down a stage early,
-  // so stage 6 adds only the low 32 bits and picks the high part by the carry
-  // and sign. Each addend has its own adder, and the outcome selects a sum.
-  localparam int unsigned AggHighWidth = AggQtyWidth - QtyWidth;
-
-  typedef logic [AggHighWidth-1:0] agg_high_t;
-
-  agg_high_t agg_high;
-  agg_high_t agg_high_up_q;
-  agg_high_t agg_high_down_q;
-  agg_qty_t  agg_fill_sum;
-  agg_qty_t  agg_leaves_sum;
-  agg_qty_t  agg_change_sum;
+  // The sums are registered from the operands of stage 5, and the sum of a
+  // crossing order from the fill loop's result, so stage 6 only selects one.
+  // A moved order has more quantity than it has filled, so its open quantity
+  // is the message quantity minus the filled one without a wrap.
+  agg_qty_t agg_leaves_sum_q;  // rest or move
+  agg_qty_t agg_change_sum_q;  // requeue or keep
+  agg_qty_t agg_fill_sum_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      agg_high_up_q   <= decided_event.new_agg[AggQtyWidth-1:QtyWidth] + 1'b1;
-      agg_high_down_q <= decided_event.new_agg[AggQtyWidth-1:QtyWidth] - 1'b1;
+      agg_leaves_sum_q <= decided_event.new_agg + AggQtyWidth'(decided_event.vev.ev.msg.qty) -
+                          (decided_event.op == OP_NEW ? '0 : AggQtyWidth'(decided_event.qty.filled));
+      agg_change_sum_q <= decided_event.new_agg + AggQtyWidth'(decided_event.vev.ev.msg.qty) -
+                          AggQtyWidth'(decided_event.qty.qty);
+    end
+    if (fill_done) begin
+      agg_fill_sum_q <= event_q[0].new_agg + AggQtyWidth'(fill_result.leaves);
     end
   end
-
-  function automatic agg_qty_t agg_add(input agg_qty_t base, input qty_t addend,
-                                       input logic negative, input agg_high_t high_up,
-                                       input agg_high_t high_down);
-    logic [QtyWidth:0] low;
-
-    low = {1'b0, base[QtyWidth-1:0]} + {1'b0, addend};
-    if (low[QtyWidth] && !negative) begin
-      return {high_up, low[QtyWidth-1:0]};
-    end else if (!low[QtyWidth] && negative) begin
-      return {high_down, low[QtyWidth-1:0]};
-    end
-    return {base[AggQtyWidth-1:QtyWidth], low[QtyWidth-1:0]};
-  endfunction
-
-  assign agg_high = event_q[0].new_agg[AggQtyWidth-1:QtyWidth];
-  assign agg_fill_sum = agg_add(event_q[0].new_agg, result_q.leaves, 1'b0, agg_high_up_q, agg_high);
-  assign agg_leaves_sum = agg_add(
-      event_q[0].new_agg, event_q[0].leaves, 1'b0, agg_high_up_q, agg_high
-  );
-  assign agg_change_sum = agg_add(
-      event_q[0].new_agg,
-      event_q[0].leaves_change[QtyWidth-1:0],
-      event_q[0].leaves_change[QtyWidth],
-      agg_high_up_q,
-      agg_high_down_q
-  );
 
   // ---------------------------------------------------------------------------
   // STAGE 6: NEW LEVEL RECORD
@@ -322,14 +294,14 @@ module amp_core_stage_update
       new_ptr.head      = event_6.new_occupied ? event_6.new_ptr.head : handle;
       new_ptr.tail      = handle;
       new_ptr.count     = event_6.new_occupied ? event_6.new_ptr.count + 1'b1 : count_t'(1);
-      new_agg           = to_fill ? agg_fill_sum : agg_leaves_sum;
+      new_agg           = to_fill ? agg_fill_sum_q : agg_leaves_sum_q;
       new_mrt.bitmap[0] = 1'b1;
     end else if (requeue || keep) begin
       if (requeue_links) begin
         new_ptr.head = event_6.prev.valid ? event_6.new_ptr.head : event_6.next.handle;
         new_ptr.tail = handle;
       end
-      new_agg = agg_change_sum;
+      new_agg = agg_change_sum_q;
       if (requeue) begin
         new_mrt.bitmap[0] = 1'b1;
       end
