@@ -312,25 +312,24 @@ module amp_core_stage_update
   // STAGE 7: OLD LEVEL RECORD
   // ---------------------------------------------------------------------------
   // The old level arrives in the first cycle of stage 6 and is held, since a
-  // crossing replace stays there through its fill loop. Stage 7 works on the
-  // held copy, so no arithmetic runs on the data as read.
+  // crossing replace stays there through its fill loop. The held aggregate has
+  // the order's quantity taken off and the held bitmap is realigned to the
+  // event's bucket, so stage 7 writes both without arithmetic.
   level_ptr_t old_ptr_held_q;
   agg_qty_t   old_agg_held_q;
   level_mrt_t old_mrt_held_q;
-  logic       old_occupied_held_q;
+
+  assign mrt_old_stored   = mrt_rdata;
+  assign mrt_old_occupied = ptr_rd_occupied;
+  assign mrt_old_stamp    = event_q[0].stamp;
 
   always_ff @(posedge clk) begin
     if (fresh_q) begin
-      old_ptr_held_q      <= ptr_rdata;
-      old_agg_held_q      <= agg_rdata;
-      old_mrt_held_q      <= mrt_rdata;
-      old_occupied_held_q <= ptr_rd_occupied;
+      old_ptr_held_q <= ptr_rdata;
+      old_agg_held_q <= agg_rdata - AggQtyWidth'(event_q[0].old_leaves);
+      old_mrt_held_q <= mrt_old_aligned;
     end
   end
-
-  assign mrt_old_stored   = old_mrt_held_q;
-  assign mrt_old_occupied = old_occupied_held_q;
-  assign mrt_old_stamp    = event_q[1].stamp;
 
   always_comb begin
     update_7               = update_q[1];
@@ -338,8 +337,8 @@ module amp_core_stage_update
     update_7.old_ptr.count = old_ptr_held_q.count - 1'b1;
     update_7.old_ptr.head  = event_q[1].prev.valid ? old_ptr_held_q.head : event_q[1].next.handle;
     update_7.old_ptr.tail  = event_q[1].next.valid ? old_ptr_held_q.tail : event_q[1].prev.handle;
-    update_7.old_agg       = old_agg_held_q - AggQtyWidth'(event_q[1].old_leaves);
-    update_7.old_mrt       = mrt_old_aligned;
+    update_7.old_agg       = old_agg_held_q;
+    update_7.old_mrt       = old_mrt_held_q;
     update_7.old_clear     = update_q[1].old_write && old_ptr_held_q.count == count_t'(1);
   end
 
