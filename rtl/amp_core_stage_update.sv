@@ -107,7 +107,6 @@ module amp_core_stage_update
   logic         done_q;  // fill loop result captured
   logic         mass_blocked_q;  // mass cancel held by MRT
   fill_result_t result_q;
-  logic         result_open_q;  // fill loop left quantity open
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,8 +149,7 @@ module amp_core_stage_update
       end
     end
     if (fill_done) begin
-      result_q      <= fill_result;
-      result_open_q <= fill_result.leaves != '0;
+      result_q <= fill_result;
     end
   end
 
@@ -218,7 +216,6 @@ module amp_core_stage_update
   // STAGE 6: OUTCOME AFTER FILLS
   // ---------------------------------------------------------------------------
   qty_t leaves;
-  logic leaves_open;
   qty_t filled;
   logic killed;
   logic stopped;  // self-trade prevention cancelled the remainder
@@ -237,7 +234,6 @@ module amp_core_stage_update
 
   always_comb begin
     leaves = to_fill ? result_q.leaves : event_6.leaves;
-    leaves_open = to_fill ? result_open_q : event_6.leaves != '0;
     filled = to_fill ? result_q.filled : event_6.filled;
     killed = to_fill && result_q.killed;
     stopped = to_fill && result_q.stopped;
@@ -245,13 +241,13 @@ module amp_core_stage_update
 
     fill_new_done = event_6.action == ACT_FILL_NEW;
     rest_new = event_6.action == ACT_REST ||
-               (fill_new_done && !killed && !stopped && leaves_open && is_limit);
+               (fill_new_done && !killed && !stopped && leaves != '0 && is_limit);
     drop_new = event_6.action == ACT_NO_REST ||
-               (fill_new_done && (killed || stopped || (leaves_open && !is_limit)));
+               (fill_new_done && (killed || stopped || (leaves != '0 && !is_limit)));
     move = event_6.action == ACT_MOVE ||
-           (event_6.action == ACT_FILL_REPLACE && leaves_open && !stopped);
+           (event_6.action == ACT_FILL_REPLACE && leaves != '0 && !stopped);
     remove   = event_6.action == ACT_CANCEL || event_6.action == ACT_REPLACE_FILLED ||
-               (event_6.action == ACT_FILL_REPLACE && (!leaves_open || stopped));
+               (event_6.action == ACT_FILL_REPLACE && (leaves == '0 || stopped));
     requeue = event_6.action == ACT_REQUEUE;
     requeue_links = requeue && event_6.next.valid;
     keep = event_6.action == ACT_KEEP;
