@@ -49,7 +49,8 @@ Areas
    * - store and ladder
      - ``store_*``, ``ladder_*`` (12)
      - free list and session lists against queue models, occupancy and best
-       prices against a model, level search, read-as-zero after reset, and
+       prices against a model, level search, the clear flag of MRT reads
+       against a model of the realigned bitmap, read-as-zero after reset, and
        scripted back-to-back sets and clears whose occupancy word, summary bit
        or best price is written in the cycle a later request or search is
        accepted, for the same word, another word, side or instrument, right

@@ -25,9 +25,7 @@ module amp_core_stage_update
     output logic                           mrt_old_occupied,
     output bucket_stamp_t                  mrt_old_stamp,
     input  level_mrt_t                     mrt_old_aligned,
-    output level_mrt_t                     mrt_mass_stored,
-    output logic                           mrt_mass_occupied,
-    output bucket_stamp_t                  mrt_mass_stamp,
+    output bucket_stamp_t                  mrt_mass_stamp,      // of the event in stage 5
     output logic          [MrtBuckets-1:0] mrt_mass_live_mask,
     input  logic                           mrt_mass_clear,
 
@@ -107,6 +105,7 @@ module amp_core_stage_update
   book_ev_t     event_6_out;
   logic         fresh_q;  // first cycle of the event in stage 6
   logic         done_q;  // fill loop result captured
+  logic         mass_blocked_q;  // mass cancel held by MRT
   fill_result_t result_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,14 +113,19 @@ module amp_core_stage_update
       for (int k = 0; k < UpdateStages; k++) begin
         valid_q[k] <= 1'b0;
       end
-      fresh_q <= 1'b0;
-      done_q  <= 1'b0;
+      fresh_q        <= 1'b0;
+      done_q         <= 1'b0;
+      mass_blocked_q <= 1'b0;
     end else begin
       if (advance) begin
         valid_q[0] <= decided_valid;
         for (int k = 1; k < UpdateStages; k++) begin
           valid_q[k] <= valid_q[k-1];
         end
+        mass_blocked_q <= decided_valid && decided_event.op == OP_HCANCEL &&
+                          decided_event.hc_kind == HC_MASS &&
+                          (decided_event.hc_count == WALK_COUNT_DEFERRED ||
+                           decided_event.hc_count == WALK_COUNT_KEPT);
       end
       fresh_q <= advance && decided_valid;
       if (advance) begin
@@ -155,19 +159,14 @@ module amp_core_stage_update
   // The order's level arrives only in stage 6, so stage 5 judges a mass
   // cancel's order by entry time alone and a clear level bitmap turns a
   // deferral or a kept order into a cancel here. A cancel by handle never
-  // waits in stage 6, so the level is used as read.
-  logic mass_blocked;
+  // waits in stage 6, so the level is used as read. The ladder checks the
+  // bitmap before its output register, with the bucket and mask of the event
+  // then in stage 5, which is the event that the read belongs to.
   logic mass_bitmap_eligible;
 
-  assign mrt_mass_stored = mrt_rdata;
-  assign mrt_mass_occupied = ptr_rd_occupied;
-  assign mrt_mass_stamp = event_q[0].stamp;
-  assign mrt_mass_live_mask = mrt_read_mask(event_q[0].vev.cfg.mrt_clear_from);
-
-  assign mass_blocked = valid_q[0] && event_q[0].op == OP_HCANCEL && event_q[0].hc_kind == HC_MASS &&
-                        (event_q[0].hc_count == WALK_COUNT_DEFERRED ||
-                         event_q[0].hc_count == WALK_COUNT_KEPT);
-  assign mass_bitmap_eligible = mass_blocked && mrt_mass_clear;
+  assign mrt_mass_stamp = decided_event.stamp;
+  assign mrt_mass_live_mask = mrt_read_mask(decided_event.vev.cfg.mrt_clear_from);
+  assign mass_bitmap_eligible = mass_blocked_q && mrt_mass_clear;
 
   always_comb begin
     event_6 = event_q[0];
@@ -258,6 +257,29 @@ module amp_core_stage_update
   end
 
   // ---------------------------------------------------------------------------
+  // STAGE 6: AGGREGATE SUMS
+  // ---------------------------------------------------------------------------
+  // The sums are registered from the operands of stage 5, and the sum of a
+  // crossing order from the fill loop's result, so stage 6 only selects one.
+  // A moved order has more quantity than it has filled, so its open quantity
+  // is the message quantity minus the filled one without a wrap.
+  agg_qty_t agg_leaves_sum_q;  // rest or move
+  agg_qty_t agg_change_sum_q;  // requeue or keep
+  agg_qty_t agg_fill_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      agg_leaves_sum_q <= decided_event.new_agg + AggQtyWidth'(decided_event.vev.ev.msg.qty) -
+                          (decided_event.op == OP_NEW ? '0 : AggQtyWidth'(decided_event.qty.filled));
+      agg_change_sum_q <= decided_event.new_agg + AggQtyWidth'(decided_event.vev.ev.msg.qty) -
+                          AggQtyWidth'(decided_event.qty.qty);
+    end
+    if (fill_done) begin
+      agg_fill_sum_q <= event_q[0].new_agg + AggQtyWidth'(fill_result.leaves);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // STAGE 6: NEW LEVEL RECORD
   // ---------------------------------------------------------------------------
   level_ptr_t new_ptr;
@@ -272,14 +294,14 @@ module amp_core_stage_update
       new_ptr.head      = event_6.new_occupied ? event_6.new_ptr.head : handle;
       new_ptr.tail      = handle;
       new_ptr.count     = event_6.new_occupied ? event_6.new_ptr.count + 1'b1 : count_t'(1);
-      new_agg           = event_6.new_agg + AggQtyWidth'(leaves);
+      new_agg           = to_fill ? agg_fill_sum_q : agg_leaves_sum_q;
       new_mrt.bitmap[0] = 1'b1;
     end else if (requeue || keep) begin
       if (requeue_links) begin
         new_ptr.head = event_6.prev.valid ? event_6.new_ptr.head : event_6.next.handle;
         new_ptr.tail = handle;
       end
-      new_agg = event_6.new_agg + AggQtyWidth'($signed(event_6.leaves_change));
+      new_agg = agg_change_sum_q;
       if (requeue) begin
         new_mrt.bitmap[0] = 1'b1;
       end
@@ -290,25 +312,24 @@ module amp_core_stage_update
   // STAGE 7: OLD LEVEL RECORD
   // ---------------------------------------------------------------------------
   // The old level arrives in the first cycle of stage 6 and is held, since a
-  // crossing replace stays there through its fill loop. Stage 7 works on the
-  // held copy, so no arithmetic runs on the data as read.
+  // crossing replace stays there through its fill loop. The held aggregate has
+  // the order's quantity taken off and the held bitmap is realigned to the
+  // event's bucket, so stage 7 writes both without arithmetic.
   level_ptr_t old_ptr_held_q;
   agg_qty_t   old_agg_held_q;
   level_mrt_t old_mrt_held_q;
-  logic       old_occupied_held_q;
+
+  assign mrt_old_stored   = mrt_rdata;
+  assign mrt_old_occupied = ptr_rd_occupied;
+  assign mrt_old_stamp    = event_q[0].stamp;
 
   always_ff @(posedge clk) begin
     if (fresh_q) begin
-      old_ptr_held_q      <= ptr_rdata;
-      old_agg_held_q      <= agg_rdata;
-      old_mrt_held_q      <= mrt_rdata;
-      old_occupied_held_q <= ptr_rd_occupied;
+      old_ptr_held_q <= ptr_rdata;
+      old_agg_held_q <= agg_rdata - AggQtyWidth'(event_q[0].old_leaves);
+      old_mrt_held_q <= mrt_old_aligned;
     end
   end
-
-  assign mrt_old_stored   = old_mrt_held_q;
-  assign mrt_old_occupied = old_occupied_held_q;
-  assign mrt_old_stamp    = event_q[1].stamp;
 
   always_comb begin
     update_7               = update_q[1];
@@ -316,8 +337,8 @@ module amp_core_stage_update
     update_7.old_ptr.count = old_ptr_held_q.count - 1'b1;
     update_7.old_ptr.head  = event_q[1].prev.valid ? old_ptr_held_q.head : event_q[1].next.handle;
     update_7.old_ptr.tail  = event_q[1].next.valid ? old_ptr_held_q.tail : event_q[1].prev.handle;
-    update_7.old_agg       = old_agg_held_q - AggQtyWidth'(event_q[1].old_leaves);
-    update_7.old_mrt       = mrt_old_aligned;
+    update_7.old_agg       = old_agg_held_q;
+    update_7.old_mrt       = old_mrt_held_q;
     update_7.old_clear     = update_q[1].old_write && old_ptr_held_q.count == count_t'(1);
   end
 
