@@ -101,47 +101,46 @@ package amp_core_pkg;
 
   // event as it travels through the book stages
   typedef struct packed {
-    core_op_e          op;
-    logic              crossing;         // classified as crossing at issue
-    level_t            start_level;      // best opposite level at issue
-    level_t            limit_level;      // message level, or the band edge for a market order
-    vevent_t           vev;
-    bucket_stamp_t     stamp;
-    logic              closed;           // engine session closed
-    dir_resp_t         dir;
-    level_ptr_t        new_ptr;          // level of the message price
-    logic              new_occupied;
-    agg_qty_t          new_agg;
-    level_mrt_t        new_mrt;          // realigned
-    order_rec_t        rec;
-    order_qty_t        qty;
-    handle_ptr_t       next;
-    handle_ptr_t       prev;
-    logic              mismatch;
-    logic              same_level;
-    logic              qty_filled;       // new quantity at or below the filled quantity
-    logic              qty_lower;        // new quantity below the order quantity
-    qty_t              old_leaves;
-    qty_t              new_leaves;
-    logic [QtyWidth:0] leaves_change;    // new minus old open quantity, two's complement
-    ts_t               entry_limit;      // latest eligible entry time
-    logic              limit_borrow;
-    logic              limit_underflow;
-    logic              eligible;
-    price_t            old_price;
-    core_action_e      action;
-    reason_e           reason;
-    qty_t              leaves;           // open quantity of the event's order after fills
-    qty_t              filled;
-    hcancel_kind_e     hc_kind;          // cancel by handle, handle in dir.handle
-    seq_t              hc_entry_seq;
-    logic              hc_filter;        // pass over orders of other sessions
-    reason_e           hc_reason;
-    walk_count_e       hc_count;
-    walk_kind_e        walk_kind;        // walk end
-    walk_counts_t      walk_counts;
-    logic              due_carry;        // entry time plus dwell minus one, low half first
-    ts_t               due_sum;
+    core_op_e      op;
+    logic          crossing;         // classified as crossing at issue
+    level_t        start_level;      // best opposite level at issue
+    level_t        limit_level;      // message level, or the band edge for a market order
+    vevent_t       vev;
+    bucket_stamp_t stamp;
+    logic          closed;           // engine session closed
+    dir_resp_t     dir;
+    level_ptr_t    new_ptr;          // level of the message price
+    logic          new_occupied;
+    agg_qty_t      new_agg;
+    level_mrt_t    new_mrt;          // realigned
+    order_rec_t    rec;
+    order_qty_t    qty;
+    handle_ptr_t   next;
+    handle_ptr_t   prev;
+    logic          mismatch;
+    logic          same_level;
+    logic          qty_filled;       // new quantity at or below the filled quantity
+    logic          qty_lower;        // new quantity below the order quantity
+    qty_t          old_leaves;
+    qty_t          new_leaves;
+    ts_t           entry_limit;      // latest eligible entry time
+    logic          limit_borrow;
+    logic          limit_underflow;
+    logic          eligible;
+    price_t        old_price;
+    core_action_e  action;
+    reason_e       reason;
+    qty_t          leaves;           // open quantity of the event's order after fills
+    qty_t          filled;
+    hcancel_kind_e hc_kind;          // cancel by handle, handle in dir.handle
+    seq_t          hc_entry_seq;
+    logic          hc_filter;        // pass over orders of other sessions
+    reason_e       hc_reason;
+    walk_count_e   hc_count;
+    walk_kind_e    walk_kind;        // walk end
+    walk_counts_t  walk_counts;
+    logic          due_carry;        // entry time plus dwell minus one, low half first
+    ts_t           due_sum;
   } book_ev_t;
 
   // items a book stage event emits from stage 7

@@ -407,7 +407,6 @@ module amp_core_stage_lookup
     event_d[5].old_leaves = old_leaves;
     event_d[5].new_leaves = new_leaves;
     event_d[5].old_price = price_t'(decide_in.rec.level) * decide_in.vev.cfg.tick;
-    event_d[5].leaves_change = {1'b0, decide_in.vev.ev.msg.qty} - {1'b0, decide_in.qty.qty};
     unique case (decide_in.op)
       OP_NEW: begin
         event_d[5].leaves = decide_in.vev.ev.msg.qty;
