@@ -464,9 +464,11 @@ A bucket is a timestamp shifted right by the bucket shift. A deferred cancel
 is due in bucket ``((entry_ts + dwell) + 2^shift - 1) >> shift``, the first
 bucket boundary at or after the moment the order becomes eligible under the
 dwell in force when the cancel was deferred. A later commit of another dwell
-does not move it. The sum is taken modulo 2^64, so a cancel deferred within
-15 buckets of the end of 64-bit time falls due in one of the first buckets
-and takes effect at the next bucket change. The
+does not move it. The last bucket of 64-bit time starts at ``2^64 - 2^shift``.
+When ``entry_ts + dwell``, taken without wrap, is later than that start, the
+due bucket does not exist, and the cancel is not deferred. It is then handled
+as in reject mode: a cancel is rejected with MRT, and a mass cancel leaves the
+order resting. The
 deferral gives one DEFERRED report and marks the order, so that a later
 cancel or replace of it is rejected with CANCEL_PENDING. The timer wheel holds
 4,096 deferred cancels. A cancel that would need a 4,097th place is rejected
@@ -520,7 +522,8 @@ Mass cancel, disconnect and purge
 A mass cancel covers the sending session's resting orders on one instrument or
 all, on one side or both. Eligible orders are cancelled, and ineligible ones
 stay (reject mode) or are deferred (defer mode), as a cancel of each would be.
-An ineligible order in defer mode that finds the wheel full stays. Orders that
+An ineligible order in defer mode that finds the wheel full, or whose due
+bucket would lie past the end of 64-bit time, stays. Orders that
 already have a deferred cancel are skipped. Each order is judged by its own
 instrument's live settings.
 
