@@ -6,3 +6,4 @@ dv/top/amp_tb_pkg.sv
 dv/top/amp_top_if.sv
 dv/top/amp_top_env.sv
 dv/top/amp_top_tb.sv
+dv/top/amp_top_port_check.sv
