@@ -232,19 +232,33 @@ equiv: check-flow-home
 
 # GATE-LEVEL SIMULATION
 # The engine is synthesized at proof size, where its RAMs are flops, and the netlist takes the
-# place of the RTL under the proof-size book tests. Only the defines and packages of the RTL list
-# are kept and the testbench list loses its -f lines, so the bound checkers, which name internal
-# signals, stay out.
-GLS_TOP := amp_engine
-GLS_TB_LIST := dv/book/book_tb_proof.f
-GLS_TESTS ?= $(foreach name,$(TESTS),$(if $(filter $(GLS_TB_LIST),$($(name)_F)),$(name)))
+# place of the RTL under the proof-size book tests. amp_top is synthesized from the reduced build,
+# whose RAMs are macros, and runs one top-level test with the macro models of dv/gls. Only the
+# defines and packages of the RTL list are kept and the testbench list loses its -f lines, so the
+# bound checkers, which name internal signals, stay out. The port checker of the top testbench
+# names ports only and stays in.
+GLS_ENGINE := amp_engine
+GLS_ENGINE_TB_LIST := dv/book/book_tb_proof.f
+GLS_TESTS ?= $(foreach name,$(TESTS),$(if $(filter $(GLS_ENGINE_TB_LIST),$($(name)_F)),$(name)))
+GLS_TOP_DIR := $(GLS_DIR)/top
+GLS_TOP_TEST ?= top_random_pnr
+GLS_MACRO_MODELS := dv/gls/amp_gls_ram.sv dv/gls/amp_gls_fakeram.sv
 
-gls: check-flow-home
-	$(call synth_command,$(GLS_TOP),$(PROOF_LIST),$(SYNTH_SDC),$(GLS_DIR)/synth)
-	@{ grep -E '^\+define\+|_pkg\.sv$$' $(PROOF_LIST); \
-	  echo +define+AMP_GATE_LEVEL; \
-	  echo $(GLS_DIR)/synth/$(GLS_TOP).v; \
-	  grep -v '^-f' $(GLS_TB_LIST); } > $(GLS_DIR)/tb.f
+# $(call gls_file_list,RTL_LIST,SOURCES,TB_LIST,OUT_FILE)
+define gls_file_list
+{ grep -E '^\+define\+|_pkg\.sv$$' $(1); \
+  echo +define+AMP_GATE_LEVEL; \
+  printf '%s\n' $(2); \
+  grep -v '^-f' $(3); } > $(4)
+endef
+
+.PHONY: gls-engine gls-top
+
+gls: gls-engine gls-top
+
+gls-engine: check-flow-home
+	$(call synth_command,$(GLS_ENGINE),$(PROOF_LIST),$(SYNTH_SDC),$(GLS_DIR)/synth)
+	@$(call gls_file_list,$(PROOF_LIST),$(GLS_DIR)/synth/$(GLS_ENGINE).v,$(GLS_ENGINE_TB_LIST),$(GLS_DIR)/tb.f)
 	@rm -f $(GLS_DIR)/*.result
 	@$(MAKE) --no-print-directory $(addprefix gls-,$(GLS_TESTS))
 	@($(call summarize,$(GLS_DIR),$(GLS_TESTS))) > $(GLS_DIR)/tests.txt; status=$$?; \
@@ -252,6 +266,13 @@ gls: check-flow-home
 
 gls-%:
 	@dv/run_test.sh $* $(GLS_DIR)/$*.log '$(call gls_command,$($*_TOP),$(GLS_DIR)/tb.f,$($*_ARGS))'
+
+gls-top: check-flow-home
+	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(GLS_TOP_DIR)/synth)
+	@$(call gls_file_list,$(PNR_LIST),$(GLS_MACRO_MODELS) $(GLS_TOP_DIR)/synth/$(TOP).v,$($(GLS_TOP_TEST)_F),$(GLS_TOP_DIR)/tb.f)
+	@dv/run_test.sh $(GLS_TOP_TEST) $(GLS_TOP_DIR)/$(GLS_TOP_TEST).log \
+	  '$(call gls_command,$($(GLS_TOP_TEST)_TOP),$(GLS_TOP_DIR)/tb.f,$($(GLS_TOP_TEST)_ARGS))' | sed 's/^/gls-top: /'; \
+	  [ "$$(cat $(GLS_TOP_DIR)/$(GLS_TOP_TEST).log.result)" = PASS ]
 
 # LAYOUT
 # The reduced build is synthesized first, and the flow starts from that netlist.

@@ -122,11 +122,10 @@ Areas
      - 40 deliberate one-line faults, each caught by its named test
    * - gate level
      - ``make gls``
-     - the engine synthesized at proof size for the slow corner, with zero
-       delay and every register starting unknown, passing the book tests
-       registered at proof size (``book_core_random_small``,
-       ``book_checks_small``, ``book_checks_small_mrt``) against the reference
-       model, without the bound checkers
+     - the netlists of the engine at proof size and of ``amp_top`` at layout
+       size, with zero delay and every register and RAM word starting unknown,
+       passing four tests against the reference model (see Gate-level
+       simulation)
 
 Minimum resting time at the top level
 =====================================
@@ -214,6 +213,64 @@ cancel can fall due.
        set the bucket shift, the hold window and long report stalls. With
        buckets of 400 ns or less the run leaves out the state and session
        commands.
+
+Gate-level simulation
+=====================
+
+``make gls`` runs the slow-corner netlists of synthesis in the simulator in
+place of the RTL. Delays are zero, because no SDF is read and the specify
+blocks of the kit's cell models are off. Every flop and every RAM word starts
+unknown, so a test passes only if reset and the design's own writes make known
+every value that reaches a check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 26 34
+
+   * - netlist
+     - build
+     - RAMs
+     - tests
+   * - ``amp_engine``
+     - proof size
+     - flops
+     - ``book_core_random_small``, ``book_checks_small``,
+       ``book_checks_small_mrt``
+   * - ``amp_top``
+     - layout size (4 instruments, 2,048 orders)
+     - 192 ASAP7 fakeram7 and fakeregfile macros, simulated by the models in
+       ``dv/gls``
+     - ``top_random_pnr``: 4,000 random frames with 8% corrupted, fills,
+       lane rejects, backpressure on both streams and a read of the counters
+
+The testbench lists lose their bound checkers, which name internal signals.
+The macro models follow the Liberty views, where every input pin is sampled at
+the rising clock edge and the outputs change only after it.
+
+* A single-port macro accesses ``addr_in`` when ``ce_in`` is high. With
+  ``we_in`` high it writes ``wd_in`` and ``rd_out`` takes the old word.
+  Otherwise ``rd_out`` takes the word read. With ``ce_in`` low, ``rd_out``
+  holds.
+* A register file reads ``raddr_in`` into ``rdata_out`` when ``ren_in`` is high
+  and holds it otherwise. It writes ``wdata_in`` under ``wmask_in`` when
+  ``wen_in`` is high. A read of the word being written returns the old word.
+* An unknown enable makes unknown every bit that the access could change. An
+  unknown write address makes every word unknown.
+
+The port checker ``amp_top_port_check`` is bound to the ports of ``amp_top``,
+so it runs in every top-level test, on the RTL and on the netlist. From the
+first clock edge after the first reset at which ``rst_n`` is high, it asserts
+at every edge with ``rst_n`` high that none of these is X or Z:
+
+* ``s_tvalid`` and ``s_tready`` of every lane;
+* ``rpt_tvalid``, ``rpt_tready``, ``md_tvalid`` and ``md_tready``;
+* ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+  ``s_axil_arready`` and ``s_axil_rvalid``;
+* ``init_done``.
+
+It also asserts that ``rst_n`` stays known after the first reset. We ran the
+netlist once with ``s_axil_bvalid`` left undriven and once with macro models
+whose reads return X, and the checker failed both runs.
 
 Proofs
 ======
