@@ -247,15 +247,15 @@ The testbench lists lose their bound checkers, which name internal signals.
 The macro models follow the Liberty views, where every input pin is sampled at
 the rising clock edge and the outputs change only after it.
 
-* A single-port macro accesses ``addr_in`` when ``ce_in`` is high. With
-  ``we_in`` high it writes ``wd_in`` and ``rd_out`` takes the old word.
-  Otherwise ``rd_out`` takes the word read. With ``ce_in`` low, ``rd_out``
-  holds.
+* A single-port macro reads the word at ``addr_in`` into ``rd_out`` when
+  ``ce_in`` is high. With ``we_in`` also high, ``wd_in`` then replaces that
+  word, so ``rd_out`` shows the old one. With ``ce_in`` low, ``rd_out`` holds.
 * A register file reads ``raddr_in`` into ``rdata_out`` when ``ren_in`` is high
   and holds it otherwise. It writes ``wdata_in`` under ``wmask_in`` when
   ``wen_in`` is high. A read of the word being written returns the old word.
 * An unknown enable makes unknown every bit that the access could change. An
-  unknown write address makes every word unknown.
+  unknown read address makes the output unknown, and an unknown write address
+  every word.
 
 The port checker ``amp_top_port_check`` is bound to the ports of ``amp_top``,
 so it runs in every top-level test, on the RTL and on the netlist. From the
@@ -268,9 +268,10 @@ at every edge with ``rst_n`` high that none of these is X or Z:
   ``s_axil_arready`` and ``s_axil_rvalid``;
 * ``init_done``.
 
-It also asserts that ``rst_n`` stays known after the first reset. We ran the
-netlist once with ``s_axil_bvalid`` left undriven and once with macro models
-whose reads return X, and the checker failed both runs.
+It also asserts that ``rst_n`` stays known after the first reset. Verilator
+runs two-state, so there the checker cannot fail. We ran the netlist once with
+``s_axil_bvalid`` left undriven and once with macro models whose reads return
+X, and the checker failed both runs.
 
 Proofs
 ======
