@@ -1,7 +1,9 @@
 // Timer wheel of deferred cancels, with sixteen bucket slots of linked entries in one pool.
 module amp_mrt_wheel
   import amp_pkg::*;
-(
+#(
+    parameter int unsigned Entries = WheelEntries  // pool entries, fewer in the proof
+) (
     input logic          clk,
     input logic          rst_n,
     input bucket_shift_t bucket_shift,
@@ -31,6 +33,7 @@ module amp_mrt_wheel
 );
 
   localparam int unsigned EntryWidth = $bits(wheel_entry_t);
+  localparam int unsigned IndexWidth = $clog2(Entries);
   localparam int unsigned FireDepth = 3;  // one read in flight and two queued keep one per cycle
   localparam int unsigned FireCountWidth = $clog2(FireDepth + 1);
   localparam int unsigned SpanWidth = WheelSlotWidth + 1;
@@ -38,7 +41,7 @@ module amp_mrt_wheel
   localparam int unsigned HighWidth = TsWidth - WheelSlotWidth;  // bucket bits above the slot
   localparam int unsigned HighSplit = HighWidth / 2;  // increment of those bits in two stages
 
-  typedef logic [WheelIndexWidth-1:0] entry_index_t;
+  typedef logic [IndexWidth-1:0] entry_index_t;
   typedef logic [WheelSlotWidth-1:0] slot_t;
   typedef logic [HighWidth-1:0] bucket_high_t;
 
@@ -377,7 +380,7 @@ module amp_mrt_wheel
   // ---------------------------------------------------------------------------
   // Pushes and drains never overlap, so each RAM has one port.
   amp_ram_sp #(
-      .Depth(WheelEntries),
+      .Depth(Entries),
       .Width(EntryWidth)
   ) u_payload_ram (
       .clk(clk),
@@ -389,8 +392,8 @@ module amp_mrt_wheel
   );
 
   amp_ram_sp #(
-      .Depth(WheelEntries),
-      .Width(WheelIndexWidth)
+      .Depth(Entries),
+      .Width(IndexWidth)
   ) u_link_ram (
       .clk(clk),
       .en(push_link || read_issue),
@@ -442,7 +445,7 @@ module amp_mrt_wheel
   assign stack_write = free_valid && !spare_open;
   assign stack_read = spare_open && !free_valid && stack_count_q != '0;
   assign fresh_take = spare_open && !free_valid && stack_count_q == '0 &&
-      fresh_q != wheel_count_t'(WheelEntries);
+      fresh_q != wheel_count_t'(Entries);
   assign stack_addr = stack_write ? entry_index_t'(stack_count_q) :
       entry_index_t'(stack_count_q - 1'b1);
 
@@ -475,8 +478,8 @@ module amp_mrt_wheel
   end
 
   amp_ram_sp #(
-      .Depth(WheelEntries),
-      .Width(WheelIndexWidth)
+      .Depth(Entries),
+      .Width(IndexWidth)
   ) u_stack_ram (
       .clk(clk),
       .en(stack_write || stack_read),
@@ -507,7 +510,7 @@ module amp_mrt_wheel
   assign count = count_q;
   assign high_water = high_water_q;
   assign empty = count_q == '0;
-  assign full = count_q == wheel_count_t'(WheelEntries);
+  assign full = count_q == wheel_count_t'(Entries);
 
   logic unused_ok;
   assign unused_ok = &{1'b0, fire_queue_ready};

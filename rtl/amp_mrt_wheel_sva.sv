@@ -2,7 +2,9 @@
 `ifndef SYNTHESIS
 module amp_mrt_wheel_sva
   import amp_pkg::*;
-(
+#(
+    parameter int unsigned Entries = WheelEntries
+) (
     input logic                                clk,
     input logic                                rst_n,
     input bucket_shift_t                       bucket_shift,
@@ -21,42 +23,42 @@ module amp_mrt_wheel_sva
     input bucket_t                             now_bucket_q,
     input bucket_t                             target_q,
     input wheel_count_t                        slot_count_q    [WheelSlots],
-    input logic          [WheelIndexWidth-1:0] slot_head_q     [WheelSlots],
-    input logic          [WheelIndexWidth-1:0] slot_tail_q     [WheelSlots],
+    input logic          [$clog2(Entries)-1:0] slot_head_q     [WheelSlots],
+    input logic          [$clog2(Entries)-1:0] slot_tail_q     [WheelSlots],
     input logic                                push_q,
     input logic          [ WheelSlotWidth-1:0] push_slot_q,
-    input logic          [WheelIndexWidth-1:0] push_index_q,
+    input logic          [$clog2(Entries)-1:0] push_index_q,
     input logic                                pick,
     input logic          [ WheelSlotWidth-1:0] pick_slot,
     input logic                                list_first_q,
     input wheel_count_t                        list_left_q,
     input logic                                read_issue,
-    input logic          [WheelIndexWidth-1:0] read_addr,
+    input logic          [$clog2(Entries)-1:0] read_addr,
     input logic                                read_q,
     input logic          [                1:0] fire_queue_count,
     input logic                                fire_queue_ready,
     input logic                                spare_valid_q,
-    input logic          [WheelIndexWidth-1:0] spare_q,
+    input logic          [$clog2(Entries)-1:0] spare_q,
     input wheel_count_t                        fresh_q,
     input wheel_count_t                        stack_count_q,
     input logic                                stack_read_q,
-    input logic          [WheelIndexWidth-1:0] stack_rdata
+    input logic          [$clog2(Entries)-1:0] stack_rdata
 );
 
   localparam int unsigned PushSpacing = 4;  // cycles from one push to the next, at least
   localparam logic [WheelSlotWidth:0] OwnerFree = (WheelSlotWidth + 1)'(WheelSlots);
 
-  typedef logic [WheelIndexWidth-1:0] entry_index_t;
+  typedef logic [$clog2(Entries)-1:0] entry_index_t;
 
   // ---------------------------------------------------------------------------
   // SHADOW LISTS
   // ---------------------------------------------------------------------------
   // Each entry records the slot whose list holds it, or OwnerFree. A picked
   // slot keeps its entries until each is read, and next_q gives the push order.
-  logic          [WheelSlotWidth:0] owner_q        [WheelEntries];
-  entry_index_t                     next_q         [WheelEntries];
-  int unsigned                      owned_q        [  WheelSlots];
-  entry_index_t                     tail_q         [  WheelSlots];
+  logic          [WheelSlotWidth:0] owner_q        [   Entries];
+  entry_index_t                     next_q         [   Entries];
+  int unsigned                      owned_q        [WheelSlots];
+  entry_index_t                     tail_q         [WheelSlots];
   logic          [WheelSlotWidth:0] walk_slot_q;
   entry_index_t                     last_read_q;
   int unsigned                      since_push_q;
@@ -77,7 +79,7 @@ module amp_mrt_wheel_sva
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned entry = 0; entry < WheelEntries; entry++) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
         owner_q[entry] <= OwnerFree;
       end
       for (int unsigned slot = 0; slot < WheelSlots; slot++) begin
@@ -120,7 +122,7 @@ module amp_mrt_wheel_sva
       listed += 32'(slot_count_q[slot]);
     end
     in_slots = listed + 32'(push_q) + 32'(list_left_q);
-    free_total = 32'(stack_count_q) + 32'(spare_valid_q) + 32'(stack_read_q) + WheelEntries -
+    free_total = 32'(stack_count_q) + 32'(spare_valid_q) + 32'(stack_read_q) + Entries -
         32'(fresh_q);
   end
 
@@ -176,8 +178,7 @@ module amp_mrt_wheel_sva
   // ---------------------------------------------------------------------------
   // COUNTS
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> in_slots + free_total == WheelEntries)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> in_slots + free_total == Entries)
   else $error("%m: %0d entries listed and %0d free", in_slots, free_total);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,7 +187,7 @@ module amp_mrt_wheel_sva
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n |-> high_water >= count && empty == (count == '0) &&
-      full == (32'(count) == WheelEntries))
+      full == (32'(count) == Entries))
   else $error("%m: status flags disagree with count %0d", count);
 
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && read_q |-> fire_queue_ready)
@@ -235,7 +236,9 @@ module amp_mrt_wheel_sva
 
 endmodule
 
-bind amp_mrt_wheel amp_mrt_wheel_sva u_amp_mrt_wheel_sva (
+bind amp_mrt_wheel amp_mrt_wheel_sva #(
+    .Entries(Entries)
+) u_amp_mrt_wheel_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bucket_shift(bucket_shift),
