@@ -1,52 +1,64 @@
-// Bound checks of amp_mrt_wheel: entry ownership, counts, push rules and fire order.
+// Bound checks of amp_mrt_wheel: entry ownership, counts, push rules, the advance and fire order.
 `ifndef SYNTHESIS
 module amp_mrt_wheel_sva
   import amp_pkg::*;
 #(
     parameter int unsigned Entries = WheelEntries
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input bucket_shift_t                       bucket_shift,
-    input logic                                push_valid,
-    input bucket_t                             push_due_bucket,
-    input logic                                adv_valid,
-    input logic                                adv_done,
-    input logic                                adv_busy,
-    input logic                                fire_valid,
-    input logic                                fire_ready,
-    input bucket_t                             fire_due_bucket,
-    input wheel_count_t                        count,
-    input wheel_count_t                        high_water,
-    input logic                                empty,
-    input logic                                full,
-    input bucket_t                             now_bucket_q,
-    input bucket_t                             target_q,
-    input wheel_count_t                        slot_count_q    [WheelSlots],
-    input logic          [$clog2(Entries)-1:0] slot_head_q     [WheelSlots],
-    input logic          [$clog2(Entries)-1:0] slot_tail_q     [WheelSlots],
-    input logic                                push_q,
-    input logic          [ WheelSlotWidth-1:0] push_slot_q,
-    input logic          [$clog2(Entries)-1:0] push_index_q,
-    input logic                                pick,
-    input logic          [ WheelSlotWidth-1:0] pick_slot,
-    input logic                                list_first_q,
-    input wheel_count_t                        list_left_q,
-    input logic                                read_issue,
-    input logic          [$clog2(Entries)-1:0] read_addr,
-    input logic                                read_q,
-    input logic          [                1:0] fire_queue_count,
-    input logic                                fire_queue_ready,
-    input logic                                spare_valid_q,
-    input logic          [$clog2(Entries)-1:0] spare_q,
-    input wheel_count_t                        fresh_q,
-    input wheel_count_t                        stack_count_q,
-    input logic                                stack_read_q,
-    input logic          [$clog2(Entries)-1:0] stack_rdata
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input bucket_shift_t                              bucket_shift,
+    input logic                                       push_valid,
+    input bucket_t                                    push_due_bucket,
+    input logic                                       adv_valid,
+    input logic                                       adv_done,
+    input logic                                       adv_busy,
+    input logic                                       fire_valid,
+    input logic                                       fire_ready,
+    input bucket_t                                    fire_due_bucket,
+    input wheel_count_t                               count,
+    input wheel_count_t                               high_water,
+    input logic                                       empty,
+    input logic                                       full,
+    input bucket_t                                    now_bucket_q,
+    input bucket_t                                    target_q,
+    input logic          [                       1:0] adv_state_q,
+    input logic                                       shift_changed,
+    input logic                                       ahead_q,
+    input logic                                       far_q,
+    input logic          [        WheelSlotWidth-1:0] near_q,
+    input logic          [TsWidth-WheelSlotWidth-1:0] now_high_next_q,
+    input logic          [TsWidth-WheelSlotWidth-1:0] target_high_next,
+    input logic          [            WheelSlots-1:0] pending_q,
+    input logic          [            WheelSlots-1:0] select_pending,
+    input wheel_count_t                               slot_count_q    [WheelSlots],
+    input logic          [       $clog2(Entries)-1:0] slot_head_q     [WheelSlots],
+    input logic          [       $clog2(Entries)-1:0] slot_tail_q     [WheelSlots],
+    input logic                                       push_q,
+    input logic          [        WheelSlotWidth-1:0] push_slot_q,
+    input logic          [       $clog2(Entries)-1:0] push_index_q,
+    input logic                                       pick,
+    input logic          [        WheelSlotWidth-1:0] pick_slot,
+    input logic                                       list_first_q,
+    input wheel_count_t                               list_left_q,
+    input logic                                       read_issue,
+    input logic          [       $clog2(Entries)-1:0] read_addr,
+    input logic                                       read_q,
+    input logic          [                       1:0] fire_queue_count,
+    input logic                                       fire_queue_ready,
+    input logic                                       spare_valid_q,
+    input logic          [       $clog2(Entries)-1:0] spare_q,
+    input wheel_count_t                               fresh_q,
+    input wheel_count_t                               stack_count_q,
+    input logic                                       stack_read_q,
+    input logic          [       $clog2(Entries)-1:0] stack_rdata
 );
 
   localparam int unsigned PushSpacing = 4;  // cycles from one push to the next, at least
   localparam logic [WheelSlotWidth:0] OwnerFree = (WheelSlotWidth + 1)'(WheelSlots);
+  localparam int unsigned InFlight = 4;  // one read and three queued fires
+  localparam logic [1:0] AdvSelect = 2'd2;
+  localparam logic [1:0] AdvDrain = 2'd3;
 
   typedef logic [$clog2(Entries)-1:0] entry_index_t;
 
@@ -55,10 +67,10 @@ module amp_mrt_wheel_sva
   // ---------------------------------------------------------------------------
   // Each entry records the slot whose list holds it, or OwnerFree. A picked
   // slot keeps its entries until each is read, and next_q gives the push order.
-  logic          [WheelSlotWidth:0] owner_q        [   Entries];
-  entry_index_t                     next_q         [   Entries];
-  int unsigned                      owned_q        [WheelSlots];
-  entry_index_t                     tail_q         [WheelSlots];
+  logic          [WheelSlotWidth:0] owner_q          [   Entries];
+  entry_index_t                     next_q           [   Entries];
+  int unsigned                      owned_q          [WheelSlots];
+  entry_index_t                     tail_q           [WheelSlots];
   logic          [WheelSlotWidth:0] walk_slot_q;
   entry_index_t                     last_read_q;
   int unsigned                      since_push_q;
@@ -69,6 +81,13 @@ module amp_mrt_wheel_sva
   int unsigned                      listed;
   int unsigned                      in_slots;
   int unsigned                      free_total;
+  bucket_t                          slot_due_q       [WheelSlots];
+  bucket_t                          read_due_q       [  InFlight];
+  logic          [             1:0] read_due_write_q;
+  logic          [             1:0] read_due_read_q;
+  logic                             shift_moved_q;
+  logic                             compared;
+  bucket_t                          distance;
 
   assign fire_take = fire_valid && fire_ready;
 
@@ -112,6 +131,38 @@ module amp_mrt_wheel_sva
         last_fire_q <= fire_due_bucket;
       end else if (bucket_shift != bucket_shift_q) begin
         last_fire_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_moved_q <= 1'b0;
+    end else if (adv_valid && !adv_busy) begin
+      shift_moved_q <= 1'b0;
+    end else if (shift_changed) begin
+      shift_moved_q <= 1'b1;
+    end
+  end
+
+  assign compared = adv_state_q == AdvSelect || adv_state_q == AdvDrain;
+  assign distance = target_q - now_bucket_q;
+
+  // Every entry of a slot is due in the same bucket, which follows each read to its firing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_due_write_q <= '0;
+      read_due_read_q  <= '0;
+    end else begin
+      if (push_valid) begin
+        slot_due_q[push_due_bucket[WheelSlotWidth-1:0]] <= push_due_bucket;
+      end
+      if (read_issue) begin
+        read_due_q[read_due_write_q] <= slot_due_q[walk_slot_q[WheelSlotWidth-1:0]];
+        read_due_write_q <= read_due_write_q + 1'b1;
+      end
+      if (fire_take) begin
+        read_due_read_q <= read_due_read_q + 1'b1;
       end
     end
   end
@@ -173,6 +224,11 @@ module amp_mrt_wheel_sva
         rst_n |-> owned_q[slot] == 32'(slot_count_q[slot]) +
         (walk_slot_q == slot ? 32'(list_left_q) : 0))
     else $error("%m: slot %0d counts %0d, holds %0d", slot, slot_count_q[slot], owned_q[slot]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && slot_count_q[slot] != '0 |->
+        slot_due_q[slot] > now_bucket_q && slot_due_q[slot] - now_bucket_q <= bucket_t'(WheelSlots))
+    else $error("%m: slot %0d due at %0d with now at %0d", slot, slot_due_q[slot], now_bucket_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -223,12 +279,48 @@ module amp_mrt_wheel_sva
   else $error("%m: bucket shift changed with entries in the wheel");
 
   // ---------------------------------------------------------------------------
+  // ADVANCE
+  // ---------------------------------------------------------------------------
+  // A shift change restarts now_bucket under a running compare, and the wheel is empty then.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> now_high_next_q == now_bucket_q[TsWidth-1:WheelSlotWidth] + 1'b1)
+  else $error("%m: bucket above now_bucket %0d held wrong", now_bucket_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && compared |-> target_high_next == target_q[TsWidth-1:WheelSlotWidth] + 1'b1)
+  else $error("%m: bucket above target %0d held wrong", target_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && compared && !shift_moved_q |-> ahead_q == (target_q > now_bucket_q) &&
+      (!ahead_q || (far_q == (distance >= bucket_t'(WheelSlots)) &&
+                    near_q == distance[WheelSlotWidth-1:0])))
+  else $error("%m: compare of target %0d with now %0d wrong", target_q, now_bucket_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && adv_busy && shift_moved_q |-> adv_state_q == AdvSelect && count == '0)
+  else $error("%m: shift changed during an advance with entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && adv_state_q == AdvDrain |-> ahead_q && pending_q == select_pending)
+  else $error("%m: drain pending %b, due slots with entries %b", pending_q, select_pending);
+
+  // ---------------------------------------------------------------------------
   // FIRE ORDER
   // ---------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && fire_valid |->
       adv_busy && fire_due_bucket > now_bucket_q && fire_due_bucket <= target_q)
   else $error("%m: fire due at %0d outside the advance", fire_due_bucket);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && push_valid && owned_q[push_due_bucket[WheelSlotWidth-1:0]] != 0 |->
+      push_due_bucket == slot_due_q[push_due_bucket[WheelSlotWidth-1:0]])
+  else $error("%m: push due at %0d joins a slot due at a different bucket", push_due_bucket);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fire_valid |-> fire_due_bucket == read_due_q[read_due_read_q])
+  else
+    $error("%m: fire due at %0d, pushed due at %0d", fire_due_bucket, read_due_q[read_due_read_q]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && fire_valid |-> fire_due_bucket >= last_fire_q)
@@ -256,6 +348,15 @@ bind amp_mrt_wheel amp_mrt_wheel_sva #(
     .full(full),
     .now_bucket_q(now_bucket_q),
     .target_q(target_q),
+    .adv_state_q(adv_state_q),
+    .shift_changed(shift_changed),
+    .ahead_q(ahead_q),
+    .far_q(far_q),
+    .near_q(near_q),
+    .now_high_next_q(now_high_next_q),
+    .target_high_next(target_high_next),
+    .pending_q(pending_q),
+    .select_pending(select_pending),
     .slot_count_q(slot_count_q),
     .slot_head_q(slot_head_q),
     .slot_tail_q(slot_tail_q),
