@@ -115,7 +115,7 @@ Areas
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes, the book
        invariants and the minimum resting time at one instrument, eight levels
-       and sixteen orders, the timer wheel alone at sixteen slots and
+       and sixteen orders, the timer wheel alone at sixteen slots and four
        entries, and the due bucket of a deferred cancel (see Proofs)
    * - mutants
      - ``make mutants``
@@ -218,8 +218,9 @@ cancel can fall due.
 Proofs
 ======
 
-The proofs run in SymbiYosys at the proof size of the specification, and
-``make formal`` fails unless every task passes.
+The proofs run in SymbiYosys at the proof size of the specification, except
+for the timer wheel's smaller pool, and ``make formal`` fails unless every task
+passes.
 
 .. list-table::
    :header-rows: 1
@@ -250,18 +251,17 @@ The proofs run in SymbiYosys at the proof size of the specification, and
      - the book properties below, in defer mode with STP cancel both, from a
        book of six resting orders with four cancels waiting in the timer wheel
      - ``abc bmc3``, depth 40
-   * - ``wheel``, task ``bounded``
-     - the timer wheel alone: every pool entry in exactly one place, slot
-       lists linked in push order with counts, heads and tails that match,
-       the free, in-use and high-water counts, the full flag, and a watched
-       entry firing with its pushed data behind exactly the entries of its
-       slot pushed before it
-     - ``abc bmc3``, depth 10
-   * - ``wheel``, task ``pool``
-     - one place per entry, the pool total, the spare refill, the in-use
-       count, the full flag and the high-water register, given that the
-       other wheel properties held in the cycle before
-     - k-induction, unbounded
+   * - ``wheel``, tasks ``pool`` to ``due``
+     - the timer wheel alone with a pool of 4 entries: every entry in exactly
+       one place, slot lists linked in push order, the counts and the full
+       flag, the advance compare, and a watched entry firing with its data
+       and due bucket behind exactly the entries of its slot pushed before it
+     - ``smtbmc yices``, k-induction, unbounded
+   * - ``wheel``, task ``cover``
+     - a full pool, a deferral refused while full, a drain of several slots
+       in one advance and an entry in the slot of ``now_bucket`` are
+       reachable (see Wheel proof)
+     - ``smtbmc yices``, cover, depth 24
    * - ``mrt_due``, task ``due``
      - the due bucket that the book stages push for a deferred cancel (see
        Due bucket proof)
@@ -420,19 +420,108 @@ full size, the last two with MRT in reject mode and a dwell of 3 ns.
 Wheel proof
 -----------
 
-The wheel harness leaves every input of ``amp_mrt_wheel`` free except for
-three rules of its caller: no push while ``full`` is high, pushes at least four
-cycles apart, and no push while an advance is offered or running. The wheel
-has no refusal of its own, so a push to a full pool is kept out by the
-caller's WHEEL_FULL check, and the proof shows that ``full`` is high in an idle
-wheel exactly when no entry is free. Reset is free after the first cycle.
+The wheel harness ``amp_wheel_formal`` drives ``amp_mrt_wheel`` with its 16
+slots and a pool of 4 entries, set by the wheel's ``Entries`` parameter (4,096
+by default). A pool this small fills within a few pushes, so the cover task
+reaches a full pool in 14 steps. Every input is free except for these rules of
+the caller, which are assumed:
+
+* a deferral is refused with WHEEL_FULL while ``full`` is high, so it reaches
+  ``push_valid`` only with room in the pool;
+* deferrals come at least four cycles apart, and never while an advance is
+  offered or running;
+* a pushed entry is due 1 to 16 buckets after ``now_bucket``, because the
+  drain advances the wheel to the bucket of an event before the event runs;
+* the bucket shift changes only while the wheel is empty and no deferral is
+  offered.
+
+Reset is free after the first cycle. The bound checker asserts each rule in
+simulation.
 
 A shadow in the harness gives every entry its list (a slot, the walked list
-or none) and its place from the list head. The properties are split into
-groups, and each group is asserted in the current cycle with every group
-assumed in the cycle before, which together would make the whole set one
-inductive invariant. Only the pool group closes within the time budget, so
-the other groups rest on the bounded task.
+or none) and its place from the list head. One push chosen by the solver is
+watched until it fires. The properties are split into eight groups, one task
+each. A task asserts its group in the current cycle and assumes every group in
+the cycle before, with k-induction of depth 1. All eight tasks pass, so the
+groups together form one inductive invariant, and every property holds in
+every cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - task
+     - properties
+   * - ``pool``
+     - every entry in exactly one place (a list, the push in flight, the
+       spare, a stack read, the stack or the never-used entries), the pool
+       total, the spare
+       refill, the in-use count, the full flag and the high-water register
+   * - ``links``
+     - every listed entry below its list length and linked to the next place
+   * - ``places``
+     - no two entries share a list and a place
+   * - ``ends``
+     - slot heads and tails at the ends of their lists, and reads from the
+       head of the walked list
+   * - ``phases``
+     - fire queue entries from drained slots, the drain phases and room in the
+       fire queue
+   * - ``watch``
+     - the place of the watched entry and the count of entries ahead of it
+   * - ``fire``
+     - the watched entry fires with its pushed data, after the entries ahead
+       of it
+   * - ``due``
+     - the compare results match the distance from ``now_bucket`` to the
+       target, the drain holds exactly the due slots with entries, and the
+       watched entry stays due 1 to 16 buckets after ``now_bucket`` until it
+       fires, leaves its slot only in an advance that reaches its bucket and
+       fires with that bucket on ``fire_due_bucket``
+
+The cover task shows that the proof reaches the cases that matter. Each cover
+gives the first step from reset at which the solver reaches it in ``make
+formal-wheel``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - cover
+     - case
+     - step
+   * - ``alias_fires_late``
+     - the watched entry, pushed due 16 buckets ahead into the slot of
+       ``now_bucket``, as a dwell of 15 buckets can give, stays through an
+       advance that moves ``now_bucket`` and fires in a later one
+     - 11
+   * - ``pool_full``
+     - all 4 entries in use
+     - 14
+   * - ``drain_several_slots``
+     - one advance picks two slots
+     - 15
+   * - ``drain_far_jump``
+     - one advance of 16 buckets or more picks two slots
+     - 15
+   * - ``full_refused``
+     - a deferral offered while the pool is full
+     - 17
+   * - ``push_after_full``
+     - a push into a pool that was full, with an entry returned by a drain
+     - 22
+
+The proof does not cover the following:
+
+* Pools of 16 or 4,096 entries. At 16 entries the ``links`` and ``watch``
+  tasks did not finish within five minutes each, so that size is not run. The
+  RTL is the same for every pool size, and simulation with the bound checker
+  covers the larger pools (``wheel_*``, ``top_*``).
+* The caller rules above, which are assumed here. The due bucket proof shows
+  that a pushed bucket lies 1 to 16 buckets after the event's own bucket, and
+  the bound checker checks every rule against the wheel in simulation.
+* The drain of the wheel ahead of a later bucket in the match core (see Due
+  bucket proof).
 
 Due bucket proof
 ----------------

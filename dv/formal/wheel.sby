@@ -1,33 +1,47 @@
-# Timer wheel alone at the proof size (16 slots, 16 pool entries), with free inputs under the
-# caller guarantees assumed in amp_wheel_formal.
+# Timer wheel alone with 16 slots and a pool of 4 entries, with free inputs under the caller
+# guarantees assumed in amp_wheel_formal.
 #
-# bounded: every property of the harness, from reset to depth 10 (abc bmc3, about 2.5 minutes
-# on one core). That covers two pushes four cycles apart, or one push followed by an advance
-# and the drain of its entry.
+# pool to due: one task per property group, each asserting its group in the current cycle and
+# assuming every group in the cycle before, by k-induction of depth 1. All eight close, so
+# together they prove every property unbounded from reset. The file takes about five CPU-minutes
+# in all, the watch task about two of them. At 16 entries the links and watch tasks did not
+# finish within five minutes each, so that size is not run.
 #
-# pool: unbounded k-induction of one entry per place, the pool total, the spare refill, the
-# in-use count, the full flag and the high-water register, given that every other property
-# held in the cycle before. The other groups (links, places, ends, phases, watch, fire) are
-# inductive the same way but did not finish within four minutes each, so they are checked by
-# the bounded task only and are left out of the task list.
+# cover: the steps from reset at which the solver first reaches a pushed entry due 16 buckets
+# ahead, in the slot of now_bucket, that stays through an advance and fires later (11), a full
+# pool (14), a drain of two slots in one advance, near and far (15), a deferral refused while
+# full (17) and a push into a pool that was full (22).
 
 [tasks]
-bounded
 pool
+links
+places
+ends
+phases
+watch
+fire
+due
+cover
 
 [options]
-bounded: mode bmc
-bounded: depth 10
-pool: mode prove
-pool: depth 1
+~cover: mode prove
+~cover: depth 1
+cover: mode cover
+cover: depth 24
 
 [engines]
-bounded: abc bmc3
-pool: smtbmc yices
+smtbmc yices
 
 [script]
-bounded: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=7 --top amp_wheel_formal -F wheel_formal.f
-pool: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=0 --top amp_wheel_formal -F wheel_formal.f
+pool: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=0 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+links: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=1 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+places: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=2 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+ends: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=3 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+phases: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=4 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+watch: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=5 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+fire: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=6 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+due: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=7 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
+cover: read_slang -D AMP_CFG_PROOF -U SYNTHESIS --ignore-initial -G Group=8 -G Entries=4 --top amp_wheel_formal -F wheel_formal.f
 prep -top amp_wheel_formal
 memory_map
 opt -fast
