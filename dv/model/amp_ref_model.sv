@@ -1362,6 +1362,19 @@ package amp_ref_model_pkg;
       return wheel.size() >= WheelEntries;
     endfunction
 
+    // The due bucket of an order whose entry plus dwell lies after the start of the last
+    // bucket of 64-bit time does not exist, so its cancel is handled as in reject mode. The
+    // sum is taken 65 bits wide.
+    function bit due_past_end(amp_order order);
+      logic [64:0] eligible_ts = 65'(order.entry_ts) + 65'(live[order.instrument].cfg.dwell);
+      logic [64:0] last_start = (65'(1) << 64) - (65'(1) << bucket_shift);
+      return eligible_ts > last_start;
+    endfunction
+
+    function bit deferrable(amp_order order);
+      return live[order.instrument].cfg.mrt_mode == MRT_DEFER && !due_past_end(order);
+    endfunction
+
     // Park a cancel of an ineligible order until the first bucket boundary at or after the
     // moment the order becomes eligible.
     function void defer_cancel(event_t ev, amp_order order, int reason);
@@ -1436,7 +1449,7 @@ package amp_ref_model_pkg;
       dir_lookup(ev.lane, ev.msg.session, ev.msg.coid, 0);
       if (!is_open(ev.lane, ev.msg.session)) reason = RSN_SESSION_CLOSED;
       else reason = order_lookup(ev, order);
-      if (reason == RSN_MRT && live[order.instrument].cfg.mrt_mode == MRT_DEFER) begin
+      if (reason == RSN_MRT && deferrable(order)) begin
         if (wheel_full()) reason = RSN_WHEEL_FULL;
         else begin
           defer_cancel(ev, order, 0);
@@ -1586,7 +1599,7 @@ package amp_ref_model_pkg;
           cancel_order(ev, order, RSN_MASS_CANCEL);
           level_md(ev, order.instrument, order.side, order.level);
           cancelled++;
-        end else if (live[order.instrument].cfg.mrt_mode == MRT_DEFER && !wheel_full()) begin
+        end else if (deferrable(order) && !wheel_full()) begin
           defer_cancel(ev, order, RSN_MASS_CANCEL);
           deferred++;
         end else kept++;

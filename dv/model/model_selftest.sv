@@ -991,6 +991,88 @@ module amp_model_selftest;
     instrument = 0;
   endtask
 
+  // Instrument 0 defers and 1 rejects, with a dwell of 3,000 ns. The last bucket of 64-bit
+  // time starts at LastStart, so an order entered 3,000 ns before it can still be deferred,
+  // and one entered a ns later cannot.
+  task automatic time_end_cases();
+    localparam longint unsigned LastStart = 64'hFFFF_FFFF_FFFF_FC00;
+    longint unsigned cancel_a;
+    longint unsigned mass_seq;
+    feature_setup();
+
+    now_ts = LastStart - 50_001;
+    direct(MSG_NEW, 0, 1, 'hE1, 100, 10);
+    direct(MSG_NEW, 0, 5, 'hD4, 105, 10);
+    now_ts = LastStart - 3001;
+    direct(MSG_NEW, 0, 1, 'hA1, 110, 10);
+    now_ts = LastStart - 3001;
+    direct(MSG_NEW, 0, 5, 'hD1, 115, 10);
+    now_ts = LastStart - 3001;
+    instrument = 1;
+    direct(MSG_NEW, 0, 1, 'hB1, 110, 10);
+    instrument = 0;
+    direct(MSG_NEW, 0, 1, 'hA2, 120, 10);
+    now_ts = LastStart - 3000;
+    direct(MSG_NEW, 0, 5, 'hD2, 125, 10);
+    now_ts = LastStart - 101;
+    direct(MSG_NEW, 0, 1, 'hA3, 130, 10);
+    direct(MSG_NEW, 0, 5, 'hD3, 135, 10);
+    skip_items();
+
+    // cancels
+    now_ts = LastStart - 51;
+    direct(MSG_CANCEL, 0, 1, 'hA1, 0, 0);
+    cancel_a = expected_seq;
+    expect_rpt(RPT_DEFERRED, 0, 0, 0, 0, 1, 'hA1, 110, 10, 0, 0, 0, "end: deferred at the start");
+    direct(MSG_CANCEL, 0, 1, 'hA2, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_MRT, 0, 0, 0, 1, 'hA2, 0, 0, 0, 0, 0, "end: one ns past");
+    direct(MSG_CANCEL, 0, 1, 'hA3, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_MRT, 0, 0, 0, 1, 'hA3, 0, 0, 0, 0, 0, "end: past 2^64");
+    direct(MSG_CANCEL, 0, 1, 'hE1, 0, 0);
+    expect_rpt(RPT_ACK_CANCEL, 0, 0, 0, 0, 1, 'hE1, 100, 10, 0, 0, 0, "end: eligible");
+    expect_md(MD_LEVEL, 0, 0, 100, 0, 0, "end: eligible level");
+    instrument = 1;
+    direct(MSG_CANCEL, 0, 1, 'hB1, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_MRT, 0, 0, 0, 1, 'hB1, 0, 0, 0, 0, 0, "end: reject mode");
+    instrument = 0;
+    expect_quiet("end: cancels");
+
+    // mass cancel, walking the session
+    direct(MSG_MASS_CANCEL, 2, 5, 0, 0, 0);
+    mass_seq = expected_seq;
+    expect_rpt(RPT_CANCELLED, RSN_MASS_CANCEL, 0, 0, 0, 5, 'hD4, 105, 10, 0, 0, 0, "end: mass old");
+    expect_md(MD_LEVEL, 0, 0, 105, 0, 0, "end: mass old level");
+    expect_rpt(RPT_DEFERRED, RSN_MASS_CANCEL, 0, 0, 0, 5, 'hD1, 115, 10, 0, 0, 0,
+               "end: mass deferred at the start");
+    expect_summary(mass_seq, RSN_MASS_CANCEL, 2, 0, 5, 1, 1, 2, 0, "end: mass summary");
+    expect_quiet("end: mass cancel");
+    if (model.wheel.size() != 2) fail($sformatf("end: %0d cancels wait", model.wheel.size()));
+
+    // the first event in the last bucket fires both, stamped with its start
+    now_ts = LastStart + 4;
+    direct(MSG_CANCEL, 0, 5, 'hD2, 0, 0);
+    expect_rpt_at(cancel_a, LastStart, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 1, 'hA1, 110, 10, 0,
+                  0, 0, "end: fire A1");
+    expect_md_at(cancel_a, MD_LEVEL, 0, 0, 110, 0, 0, "end: level A1 fired");
+    expect_rpt_at(mass_seq, LastStart, RPT_CANCELLED, RSN_DEFERRED, 0, 0, 0, 5, 'hD1, 115, 10, 0,
+                  0, 0, "end: fire D1");
+    expect_md_at(mass_seq, MD_LEVEL, 0, 0, 115, 0, 0, "end: level D1 fired");
+    expect_rpt(RPT_ACK_CANCEL, 0, 0, 0, 0, 5, 'hD2, 125, 10, 0, 0, 0, "end: kept order now old");
+    expect_md(MD_LEVEL, 0, 0, 125, 0, 0, "end: level D2");
+
+    // within the last bucket nothing can be deferred
+    direct(MSG_NEW, 0, 1, 'hF1, 140, 10);
+    skip_items();
+    direct(MSG_CANCEL, 0, 1, 'hF1, 0, 0);
+    expect_rpt(RPT_REJECT, RSN_MRT, 0, 0, 0, 1, 'hF1, 0, 0, 0, 0, 0, "end: last bucket");
+    direct(MSG_MASS_CANCEL, 2, 5, 0, 0, 0);
+    expect_summary(expected_seq, RSN_MASS_CANCEL, 2, 0, 5, 0, 0, 1, 0, "end: last bucket mass");
+    expect_quiet("end: last bucket");
+    if (model.wheel.size() != 0 || model.resting_count() != 5)
+      fail($sformatf(
+           "end: %0d cancels wait and %0d orders rest", model.wheel.size(), model.resting_count()));
+  endtask
+
   task automatic walk_cases();
     longint unsigned cancel_m3;
     longint unsigned mass_seq;
@@ -1517,6 +1599,7 @@ module amp_model_selftest;
     directory_cases();
     defer_cases();
     wheel_full_cases();
+    time_end_cases();
     walk_cases();
     stp_cases();
     auction_cases();
