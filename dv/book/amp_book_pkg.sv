@@ -4160,13 +4160,19 @@ package amp_book_pkg;
     // ===========================================================================
     // MEASUREMENTS
     // ===========================================================================
+    // The mix runs over the first +instruments=N instruments, all of them by default. The
+    // target of 8 cycles holds for the mix over every instrument.
     task test_throughput();
       order_ref_t live[$];
       int measured = 8000;
+      int instruments = NumInstruments;
       longint unsigned first_seq;
       longint unsigned last_seq_measured;
       real per_event;
       real accept_rate;
+      void'($value$plusargs("instruments=%d", instruments));
+      if (instruments < 1 || instruments > NumInstruments)
+        abort($sformatf("+instruments=%0d outside 1 to %0d", instruments, NumInstruments));
       ready_percent = 100;
       gap_percent   = 0;
       for (int i = 0; i < NumInstruments; i++)
@@ -4177,7 +4183,7 @@ package amp_book_pkg;
         order_ref_t r;
         r.lane = $urandom_range(NumLanes - 1);
         r.session = 1;
-        r.instrument = $urandom_range(NumInstruments - 1);
+        r.instrument = $urandom_range(instruments - 1);
         r.side = $urandom_range(1);
         r.price = (r.side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
         r.coid = n;
@@ -4194,7 +4200,7 @@ package amp_book_pkg;
           order_ref_t r;
           r.lane = $urandom_range(NumLanes - 1);
           r.session = 1;
-          r.instrument = $urandom_range(NumInstruments - 1);
+          r.instrument = $urandom_range(instruments - 1);
           r.side = $urandom_range(1);
           r.price = (r.side == Buy) ? $urandom_range(240) : $urandom_range(511, 271);
           r.coid = 100_000 + n;
@@ -4219,10 +4225,10 @@ package amp_book_pkg;
       per_event = real'(done_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured);
       accept_rate = real'(accept_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured - 1);
       $display(
-          "throughput: %.2f cycles per event from first accept to last item, %.2f between accepts (target 8)",
-          per_event, accept_rate);
+          "throughput over %0d instruments: %.2f cycles per event from first accept to last item, %.2f between accepts (%s)",
+          instruments, per_event, accept_rate, (instruments == NumInstruments) ? "target 8" : "no target");
       check_state("throughput");
-      if (per_event > 8.0)
+      if (instruments == NumInstruments && per_event > 8.0)
         abort($sformatf("throughput %.2f cycles per event, target 8", per_event));
     endtask
 

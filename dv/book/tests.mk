@@ -259,3 +259,13 @@ TESTS += book_auction_time
 book_auction_time_TOP  := amp_book_tb
 book_auction_time_F    := dv/book/book_tb.f
 book_auction_time_ARGS := +seed=45 +test=auction_time
+
+# The non-crossing mix of book_throughput over fewer instruments
+define book_throughput_test
+TESTS += book_throughput_$(1)
+book_throughput_$(1)_TOP  := amp_book_tb
+book_throughput_$(1)_F    := dv/book/book_tb.f
+book_throughput_$(1)_ARGS := +seed=12 +test=throughput +instruments=$(1)
+endef
+
+$(foreach count,1 2 4,$(eval $(call book_throughput_test,$(count))))

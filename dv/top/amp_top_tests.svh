@@ -772,7 +772,9 @@ endtask
 // MEASUREMENTS
 // ---------------------------------------------------------------------------
 // Non-crossing adds, cancels and replaces at line rate on every lane. The rate is taken
-// at the report port between two event counts, with both consumers always ready.
+// at the report port between two event counts, with both consumers always ready. The flows
+// use the first +instruments=N instruments, all of them by default, and the targets hold
+// for every instrument.
 task test_perf_throughput(int corrupt_percent);
   amp_quote_flow flows[NumLanes];
   longint unsigned start_cycle = 0;
@@ -783,12 +785,17 @@ task test_perf_throughput(int corrupt_percent);
   real target;
   int warmup = 300;
   int window = 3000;
+  int instruments = NumInstruments;
   void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("instruments=%d", instruments));
+  if (instruments < 1 || instruments > NumInstruments)
+    tb_error($sformatf("+instruments=%0d outside 1 to %0d", instruments, NumInstruments));
   start_run(HoldWindowMin, 4000);
   for (int l = 0; l < NumLanes; l++) begin
     open_session(l, 0, l);
     flows[l] = new(seed * 1000 + l, l, 0);
     flows[l].corrupt_percent = corrupt_percent;
+    flows[l].instruments = instruments;
   end
   for (int i = 0; i < NumInstruments; i++) open_instrument(i, default_config());
 
@@ -809,11 +816,18 @@ task test_perf_throughput(int corrupt_percent);
 
   rate   = real'(end_events - start_events) / real'(end_cycle - start_cycle);
   target = (corrupt_percent == 0) ? 50.0e6 / 400.0e6 : 45.0e6 / 400.0e6;
-  $display(
-      "MEASURE throughput (%0d%% corrupted ingress): %0d events in %0d cycles = %.4f per cycle = %.1f M events/s (target %.1f M/s)",
-      corrupt_percent, end_events - start_events, end_cycle - start_cycle, rate, rate * 400.0,
-      target * 400.0);
-  if (rate < target) tb_error($sformatf("throughput %.1f M events/s under target", rate * 400.0));
+  if (instruments == NumInstruments) begin
+    $display(
+        "MEASURE throughput (%0d%% corrupted ingress): %0d events in %0d cycles = %.4f per cycle = %.1f M events/s (target %.1f M/s)",
+        corrupt_percent, end_events - start_events, end_cycle - start_cycle, rate, rate * 400.0,
+        target * 400.0);
+    if (rate < target) tb_error($sformatf("throughput %.1f M events/s under target", rate * 400.0));
+  end else begin
+    $display(
+        "MEASURE throughput (%0d%% corrupted ingress, %0d instruments): %0d events in %0d cycles = %.4f per cycle = %.1f M events/s (no target)",
+        corrupt_percent, instruments, end_events - start_events, end_cycle - start_cycle, rate,
+        rate * 400.0);
+  end
 endtask
 
 // First report beat of an order filling one resting order, and the spacing of further fills

@@ -349,3 +349,13 @@ TESTS += top_mass_walk_choice
 top_mass_walk_choice_TOP  := amp_top_tb
 top_mass_walk_choice_F    := dv/top/top_tb.f
 top_mass_walk_choice_ARGS := +seed=1 +test=mass_walk_choice
+
+# The non-crossing mix of top_perf_throughput over fewer instruments
+define top_perf_throughput_test
+TESTS += top_perf_throughput_$(1)
+top_perf_throughput_$(1)_TOP  := amp_top_tb
+top_perf_throughput_$(1)_F    := dv/top/top_tb.f
+top_perf_throughput_$(1)_ARGS := +seed=1 +test=perf_throughput +instruments=$(1)
+endef
+
+$(foreach count,1 2 4,$(eval $(call top_perf_throughput_test,$(count))))
