@@ -4157,6 +4157,8 @@ package amp_book_pkg;
       end
     endtask
 
+    `include "amp_book_end_tests.svh"
+
     // ===========================================================================
     // MEASUREMENTS
     // ===========================================================================
@@ -4474,6 +4476,7 @@ package amp_book_pkg;
         "review_admin_walk": test_review_admin_walk();
         "review_dwell": test_review_dwell();
         "review_level": test_review_level();
+        "mrt_end": test_mrt_end();
         default: begin
           bit found;
           run_extra(test_name, found);

@@ -1,3 +1,4 @@
++incdir+dv/book
 -f rtl/amp_proof.f
 -f dv/formal/book_sva.f
 dv/model/amp_ref_model.sv

@@ -269,3 +269,8 @@ book_throughput_$(1)_ARGS := +seed=12 +test=throughput +instruments=$(1)
 endef
 
 $(foreach count,1 2 4,$(eval $(call book_throughput_test,$(count))))
+
+TESTS += book_mrt_end
+book_mrt_end_TOP  := amp_book_tb
+book_mrt_end_F    := dv/book/book_tb.f
+book_mrt_end_ARGS := +seed=47 +test=mrt_end

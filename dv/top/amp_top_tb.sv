@@ -19,15 +19,18 @@ module amp_top_tb;
     forever #1.25 clk = ~clk;
   end
 
-  // 2.5 ns a cycle, kept in whole ns as 2 and 3 in turn
+  // 2.5 ns a cycle, kept in whole ns as 2 and 3 in turn. The bus stops at 2^64 - 1 rather
+  // than wrap, since it never decreases.
   initial begin
     longint unsigned tod_start;
+    longint unsigned step;
     if (!$value$plusargs("tod_start=%d", tod_start)) tod_start = TodStart;
     top_if.tod   = tod_start;
     top_if.cycle = 0;
     forever begin
       @(posedge clk);
-      top_if.tod   <= top_if.tod + ((top_if.cycle % 2 == 1) ? 3 : 2);
+      step = (top_if.cycle % 2 == 1) ? 3 : 2;
+      top_if.tod   <= (top_if.tod > ~64'd0 - step) ? ~64'd0 : top_if.tod + step;
       top_if.cycle <= top_if.cycle + 1;
     end
   end

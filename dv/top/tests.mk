@@ -359,3 +359,8 @@ top_perf_throughput_$(1)_ARGS := +seed=1 +test=perf_throughput +instruments=$(1)
 endef
 
 $(foreach count,1 2 4,$(eval $(call top_perf_throughput_test,$(count))))
+
+TESTS += top_mrt_end
+top_mrt_end_TOP  := amp_top_tb
+top_mrt_end_F    := dv/top/top_tb.f
+top_mrt_end_ARGS := +seed=1 +test=mrt_end +tod_start=18446744073709350592

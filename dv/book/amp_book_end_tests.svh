@@ -1,0 +1,110 @@
+    // ---------------------------------------------------------------------------
+    // MINIMUM RESTING TIME AT THE END OF 64-BIT TIME
+    // ---------------------------------------------------------------------------
+    // Instrument 0 defers and instrument 1 rejects. Lane 0 session 1 sends single cancels and
+    // lane 1 session 1 a mass cancel. Every event is pinned, because the default step would
+    // run past 2^64.
+    task end_setup(int shift, int unsigned dwell, bit first);
+      instr_cfg_t reject_cfg = make_cfg(1, 1, 0, 512, 1000, dwell, MRT_REJECT);
+      if (!first) begin
+        halt_and_purge(0);
+        halt_and_purge(1);
+      end
+      commit(0, defer_cfg(1), CMT_OK);
+      commit(1, make_cfg(1, 1, 0, 512, 1000, 1, MRT_REJECT), CMT_OK);
+      admin(ADM_BUCKET_SHIFT, 0, TS_HALTED, 0, 0, shift);
+      expect_status($sformatf("bucket shift %0d", shift), CMT_OK);
+      start_instrument(0, defer_cfg(dwell));
+      start_instrument(1, reject_cfg);
+    endtask
+
+    // The last bucket starts at last. Orders A1 and D1 enter exactly the dwell before it, A2
+    // and D2 one ns later, and A3 and D3 so late that entry plus dwell passes 2^64. E1 and D4
+    // are old by the time of the cancels.
+    task end_round(int shift, int unsigned dwell, bit first, bit fire_by_time_event);
+      longint unsigned last = 64'hFFFF_FFFF_FFFF_FFFF - ((longint'(1) << shift) - 1);
+      longint unsigned cancel_a1;
+      longint unsigned mass_seq;
+      string tag = $sformatf("shift %0d dwell %0d", shift, dwell);
+      expect_true(now_ts < last - dwell - 100, {tag, ": time left for the round"});
+      end_setup(shift, dwell, first);
+
+      at(last - dwell - 100);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'hE1, 100, 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD4, 105, 10);
+      at(last - dwell);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'hA1, 110, 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD1, 115, 10);
+      add(0, 1, 1, Buy, ORD_LIMIT, 'hB1, 110, 10);
+      at(last - dwell + 1);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'hA2, 120, 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD2, 125, 10);
+      at(last - 30);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'hA3, 130, 10);
+      add(1, 1, 0, Buy, ORD_LIMIT, 'hD3, 135, 10);
+
+      // single cancels
+      at(last - 20);
+      cancel_a1 = defer(0, 1, 0, Buy, 'hA1);
+      expect_true(due_ts(last - dwell, dwell) == last, {tag, ": A1 due in the last bucket"});
+      cancel(0, 1, 0, Buy, 'hA2);
+      expect_reject({tag, ": cancel one ns past the last bucket's start"}, RSN_MRT);
+      cancel(0, 1, 0, Buy, 'hA3);
+      expect_reject({tag, ": cancel past 2^64"}, RSN_MRT);
+      cancel(0, 1, 0, Buy, 'hE1);
+      expect_kinds({tag, ": eligible cancel"}, "X/L");
+      cancel(0, 1, 1, Buy, 'hB1);
+      expect_reject({tag, ": reject mode"}, RSN_MRT);
+
+      // mass cancel over the session: D4 old, D1 deferred, D2 and D3 stay
+      mass_cancel(1, 1, 0, SIDE_BOTH);
+      mass_seq = last_seq;
+      expect_kinds({tag, ": mass cancel"}, "CDS/L");
+      expect_walk({tag, ": mass cancel"}, '{'hD4, 'hD1});
+      expect_summary({tag, ": mass cancel"}, RSN_MASS_CANCEL, 1, 1, 2, 0);
+      expect_true(wheel_pending == 2, {tag, ": two cancels wait"});
+      check_state({tag, ": cancels"});
+
+      // both fall due at the last bucket's start
+      if (fire_by_time_event) begin
+        time_event(last + 1);
+        expect_kinds({tag, ": time event"}, "CC/LL");
+      end else begin
+        at(last);
+        cancel(1, 1, 0, Buy, 'hD2);
+        expect_kinds({tag, ": cancel at the last bucket's start"}, "CCJ/LL");
+        expect_true(last_rpt(2).reason == RSN_MRT, {tag, ": D2 still young"});
+      end
+      expect_fire({tag, ": A1"}, 0, 'hA1, 0, last, cancel_a1);
+      expect_fire({tag, ": D1"}, 1, 'hD1, 0, last, mass_seq);
+      expect_true(wheel_pending == 0, {tag, ": wheel empty"});
+
+      // D2 comes of age, while nothing entered in the last bucket can be deferred
+      at(last + 1);
+      cancel(1, 1, 0, Buy, 'hD2);
+      expect_kinds({tag, ": D2 at its dwell"}, "X/L");
+      at(last + 2);
+      add(0, 1, 0, Buy, ORD_LIMIT, 'hF1, 140, 10);
+      at(last + 3);
+      cancel(0, 1, 0, Buy, 'hF1);
+      expect_reject({tag, ": cancel in the last bucket"}, RSN_MRT);
+      mass_cancel(1, 1, 0, SIDE_BOTH);
+      expect_kinds({tag, ": mass cancel in the last bucket"}, "S/");
+      expect_summary({tag, ": mass cancel in the last bucket"}, RSN_MASS_CANCEL, 0, 0, 1, 0);
+      replace(1, 1, 0, Buy, 'hD3, 135, 5);
+      expect_reject({tag, ": replace in the last bucket"}, RSN_MRT);
+      check_state({tag, ": end"});
+    endtask
+
+    // Rounds go from the widest bucket to the narrowest, because time never goes back.
+    task test_mrt_end();
+      ts_step = 0;
+      open_session(0, 1);
+      open_session(1, 1);
+      end_round(20, 3_000_000, 1'b1, 1'b1);
+      end_round(10, 3000, 1'b0, 1'b0);
+      end_round(6, 200, 1'b0, 1'b1);
+      halt_and_purge(0);
+      halt_and_purge(1);
+      check_state("mrt end");
+    endtask
