@@ -57,19 +57,24 @@ Areas
        after reset and in the cycle a best-level clear rewrites the best price
        (``ladder_hazards``)
    * - match core and book
-     - ``book_*`` (73), ``core_*`` (5)
+     - ``book_*`` (77), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
        order at every gap behind a cancel or replace, crossing random traffic
        with backpressure at full and at proof size, throughput, latency and fill
-       rate at the engine and at the match core input, self-trade prevention in
+       rate at the engine and at the match core input, the throughput mix over
+       1, 2 and 4 instruments as well as 64 (``book_throughput_1``, ``_2``,
+       ``_4``), self-trade prevention in
        every mode with each event's items also written out by hand, a book near
        32,768 orders turning over until 50 adds found both sets full, and
        directory moves by crossing adds; deferred cancels at and one nanosecond
        before the dwell, across the stamp wrap and a full wheel turn, the
        15-bucket alias, several buckets made due by one jump, drains made by time
-       events, handle reuse, WHEEL_FULL at 4,096 and CANCEL_PENDING; STP in every
+       events, handle reuse, WHEEL_FULL at 4,096 and CANCEL_PENDING, and cancels
+       and mass cancels whose entry plus dwell lies at the start of the last bucket
+       of 64-bit time, one ns after it and past 2^64, at bucket shifts 20, 10 and
+       6 (``book_mrt_end``); STP in every
        mode against eligible and MRT-protected orders within and across levels,
        in FOK and on crossing replaces, with the fill rate; mass cancels with
        both walk choices, mixed levels in reject and defer mode, DR-6, DR-12 and
@@ -100,11 +105,13 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (70)
+     - ``top_*`` (74)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument
-       words after commits, the four measured targets, deferred cancels (late,
+       words after commits, the four measured targets, the throughput mix over
+       1, 2 and 4 instruments (``top_perf_throughput_1``, ``_2``, ``_4``),
+       deferred cancels (late,
        reused handle, dwell edge, wheel turn, jumps, time events, WHEEL_FULL,
        BUCKET_SHIFT refused), STP in every mode, mass cancels, lane down,
        session down and purge in mid-traffic, a call auction beside continuous
@@ -166,6 +173,15 @@ cancel can fall due.
        while halted, a cancel deferred later under a shorter dwell falls due
        first, and a mass cancel judges each order by the dwell live at its
        event.
+   * - ``top_mrt_end``
+     - the time bus starting 200 µs below the last bucket of 64-bit time, which
+       starts at 2^64 - 1,024 ns. In defer mode a cancel and a mass cancel of
+       orders whose entry plus dwell lies exactly at that start are deferred and
+       take effect there, and those of orders one ns later and past 2^64 are
+       rejected with MRT or stay. A reject-mode cancel, an eligible cancel and a
+       cancel and mass cancel inside the last bucket stand beside them. The
+       deferred and fired counters count only the two deferrals. The time bus
+       stops at 2^64 - 1 in this testbench rather than wrap.
    * - ``top_defer_quiet``
      - drains by time events alone. Nothing falls due while every lane is
        silent, or while one silent lane holds the point back, also across an
