@@ -10,6 +10,7 @@ package amp_core_pkg;
   localparam int unsigned BookStages = LookupStages + UpdateStages;
   localparam int unsigned ItemsPerEvent = 3;  // most items a book stage event emits
   localparam int unsigned ItemsPerFill = 4;  // two fills, a trade and a level update
+  localparam int unsigned DueEndWidth = DwellWidth + 1;  // holds one bucket plus a dwell
 
   typedef enum logic [3:0] {
     OP_NEW         = 4'd0,
@@ -99,6 +100,8 @@ package amp_core_pkg;
     WALK_COUNT_SKIPPED
   } walk_count_e;
 
+  typedef logic [DueEndWidth-1:0] due_end_t;
+
   // event as it travels through the book stages
   typedef struct packed {
     core_op_e      op;
@@ -141,6 +144,8 @@ package amp_core_pkg;
     walk_counts_t  walk_counts;
     logic          due_carry;        // entry time plus dwell minus one, low half first
     ts_t           due_sum;
+    due_end_t      due_end_low;      // low bits of the first entry time past the last bucket
+    logic          due_past_end;     // the due bucket would lie past the end of 64-bit time
   } book_ev_t;
 
   // items a book stage event emits from stage 7

@@ -56,7 +56,8 @@ module amp_core_stage_lookup
     input  level_mrt_t                             mrt_new_aligned,
 
     // deferred cancels
-    input logic wheel_full,
+    input logic          wheel_full,
+    input bucket_shift_t bucket_shift,
 
     // fill loop priming in stage 0
     output logic     prime_valid,
@@ -196,6 +197,14 @@ module amp_core_stage_lookup
   assign mrt_new_occupied = ptr_rd_occupied;
   assign mrt_new_stamp    = event_q[3].stamp;
 
+  // An order that entered at or after 2^64 - 2^shift - dwell + 1 would fall
+  // due past the last bucket of time. The high bits of that bound are all
+  // ones, so only its low bits travel on, and stage 4 needs a compare alone.
+  due_end_t due_end_low;
+
+  assign due_end_low = DueEndWidth'(1) - (DueEndWidth'(1) << bucket_shift) -
+                       DueEndWidth'(event_q[3].vev.cfg.dwell);
+
   always_comb begin
     event_d[3] = event_q[3];
     if (uses_directory[3]) begin
@@ -207,6 +216,7 @@ module amp_core_stage_lookup
       event_d[3].new_agg      = ptr_rd_occupied ? agg_rdata : '0;
       event_d[3].new_mrt      = mrt_new_aligned;
     end
+    event_d[3].due_end_low = due_end_low;
   end
 
   // ---------------------------------------------------------------------------
@@ -250,6 +260,8 @@ module amp_core_stage_lookup
       event_d[4].next = lnext_rdata;
       event_d[4].prev = lprev_rdata;
       event_d[4].eligible = mrt_check_eligible;
+      event_d[4].due_past_end = &rec_rdata.entry_ts[TsWidth-1:DueEndWidth] &&
+                                rec_rdata.entry_ts[DueEndWidth-1:0] >= event_q[4].due_end_low;
       event_d[4].mismatch   = rec_rdata.instrument != event_q[4].vev.instrument ||
                               rec_rdata.side != event_q[4].vev.ev.msg.side[0];
       event_d[4].same_level = rec_rdata.level == event_q[4].limit_level;
@@ -320,7 +332,8 @@ module amp_core_stage_lookup
           reason = RSN_MISMATCH;
         end else if (decide_in.qty.cancel_pending) begin
           reason = RSN_CANCEL_PENDING;
-        end else if (mrt_blocks && decide_in.op == OP_CANCEL && defer_mode) begin
+        end else if (mrt_blocks && decide_in.op == OP_CANCEL && defer_mode &&
+                     !decide_in.due_past_end) begin
           if (wheel_full) begin
             reason = RSN_WHEEL_FULL;
           end else begin
@@ -362,7 +375,7 @@ module amp_core_stage_lookup
             end else if (!mrt_blocks) begin
               action     = ACT_CANCEL;
               walk_count = WALK_COUNT_CANCELLED;
-            end else if (defer_mode && !wheel_full) begin
+            end else if (defer_mode && !wheel_full && !decide_in.due_past_end) begin
               action     = ACT_DEFER;
               walk_count = WALK_COUNT_DEFERRED;
             end else begin

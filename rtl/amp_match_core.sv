@@ -460,6 +460,7 @@ module amp_match_core
       .mrt_new_stamp        (mrt_new_stamp),
       .mrt_new_aligned      (mrt_new_aligned),
       .wheel_full           (wheel_full),
+      .bucket_shift         (bucket_shift),
       .prime_valid          (prime_valid),
       .prime_event          (prime_event),
       .stage_valid          (lookup_stage_valid),

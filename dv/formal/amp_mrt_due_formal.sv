@@ -102,6 +102,7 @@ module amp_mrt_due_formal
       .mrt_check_eligible(mrt_check_eligible),
       .mrt_new_aligned   (mrt_new_aligned),
       .wheel_full        (wheel_full),
+      .bucket_shift      (bucket_shift),
       .decided_valid     (decided_valid),
       .decided_event     (decided_event)
   );
