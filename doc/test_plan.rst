@@ -57,7 +57,7 @@ Areas
        after reset and in the cycle a best-level clear rewrites the best price
        (``ladder_hazards``)
    * - match core and book
-     - ``book_*`` (77), ``core_*`` (5)
+     - ``book_*`` (78), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
@@ -74,7 +74,8 @@ Areas
        events, handle reuse, WHEEL_FULL at 4,096 and CANCEL_PENDING, and cancels
        and mass cancels whose entry plus dwell lies at the start of the last bucket
        of 64-bit time, one ns after it and past 2^64, at bucket shifts 20, 10 and
-       6 (``book_mrt_end``); STP in every
+       6 (``book_mrt_end``), and such a cancel rejected with MRT rather than
+       WHEEL_FULL while the wheel is full (``book_mrt_end_full``); STP in every
        mode against eligible and MRT-protected orders within and across levels,
        in FOK and on crossing replaces, with the fill rate; mass cancels with
        both walk choices, mixed levels in reject and defer mode, DR-6, DR-12 and

@@ -108,3 +108,49 @@
       halt_and_purge(1);
       check_state("mrt end");
     endtask
+
+    // With the wheel full, a cancel whose due bucket would lie past the end of time needs no
+    // place in it, so it is rejected with MRT, while a young order of the other instrument is
+    // refused with WHEEL_FULL. Instrument 0 defers with one bucket and instrument 1 with
+    // fifteen, so the 4,096 waiting cancels fall due before the end.
+    task test_mrt_end_full();
+      longint unsigned last = 64'hFFFF_FFFF_FFFF_FC00;
+      ready_percent = 100;
+      gap_percent = 0;
+      ts_step = 0;
+      start_instrument(0, defer_cfg(1024));
+      start_instrument(1, defer_cfg(15 * 1024));
+      for (int l = 0; l < NumLanes; l++) open_session(l, 2);
+
+      at(last - 3000);
+      for (int n = 0; n < WheelEntries; n++) begin
+        int side = n % 2;
+        add(n % NumLanes, 2, 0, side, ORD_LIMIT, 'h1000 + n, (side == Buy) ? n % 200 : 300 + n % 200,
+            1);
+        if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+      end
+      at(last - 2500);
+      add(0, 2, 0, Buy, ORD_LIMIT, 'hE0, 100, 10);
+      add(0, 2, 1, Buy, ORD_LIMIT, 'hF0, 100, 10);
+      for (int n = 0; n < WheelEntries; n++) begin
+        void'(defer(n % NumLanes, 2, 0, n % 2, 'h1000 + n));
+        if (ev_queue.size() > 200) while (ev_queue.size() >= 50) @(posedge vif.clk);
+      end
+      expect_true(wheel_pending == WheelEntries, "wheel full in the model");
+
+      at(last - 2400);
+      cancel(0, 2, 0, Buy, 'hE0);
+      expect_reject("young order with the wheel full", RSN_WHEEL_FULL);
+      cancel(0, 2, 1, Buy, 'hF0);
+      expect_reject("due past the end with the wheel full", RSN_MRT);
+      mass_cancel(0, 2, 1, SIDE_BOTH);
+      expect_kinds("mass cancel past the end with the wheel full", "S/");
+      expect_summary("mass cancel past the end with the wheel full", RSN_MASS_CANCEL, 0, 0, 1, 0);
+      check_state("wheel full at the end");
+
+      time_event(last - 1024);
+      expect_true(last_reports == WheelEntries, "every deferred cancel fires");
+      halt_and_purge(0);
+      halt_and_purge(1);
+      check_state("wheel drained at the end");
+    endtask

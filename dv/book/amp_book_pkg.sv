@@ -4477,6 +4477,7 @@ package amp_book_pkg;
         "review_dwell": test_review_dwell();
         "review_level": test_review_level();
         "mrt_end": test_mrt_end();
+        "mrt_end_full": test_mrt_end_full();
         default: begin
           bit found;
           run_extra(test_name, found);

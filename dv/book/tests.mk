@@ -274,3 +274,8 @@ TESTS += book_mrt_end
 book_mrt_end_TOP  := amp_book_tb
 book_mrt_end_F    := dv/book/book_tb.f
 book_mrt_end_ARGS := +seed=47 +test=mrt_end
+
+TESTS += book_mrt_end_full
+book_mrt_end_full_TOP  := amp_book_tb
+book_mrt_end_full_F    := dv/book/book_tb.f
+book_mrt_end_full_ARGS := +seed=48 +test=mrt_end_full
