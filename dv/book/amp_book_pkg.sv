@@ -4227,8 +4227,8 @@ package amp_book_pkg;
       per_event = real'(done_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured);
       accept_rate = real'(accept_cycle[last_seq_measured] - accept_cycle[first_seq]) / real'(measured - 1);
       $display(
-          "throughput over %0d instruments: %.2f cycles per event from first accept to last item, %.2f between accepts (%s)",
-          instruments, per_event, accept_rate, (instruments == NumInstruments) ? "target 8" : "no target");
+          "throughput over %0d instrument%s: %.2f cycles per event from first accept to last item, %.2f between accepts (%s)",
+          instruments, (instruments == 1) ? "" : "s", per_event, accept_rate, (instruments == NumInstruments) ? "target 8" : "no target");
       check_state("throughput");
       if (instruments == NumInstruments && per_event > 8.0)
         abort($sformatf("throughput %.2f cycles per event, target 8", per_event));

@@ -824,8 +824,8 @@ task test_perf_throughput(int corrupt_percent);
     if (rate < target) tb_error($sformatf("throughput %.1f M events/s under target", rate * 400.0));
   end else begin
     $display(
-        "MEASURE throughput (%0d%% corrupted ingress, %0d instruments): %0d events in %0d cycles = %.4f per cycle = %.1f M events/s (no target)",
-        corrupt_percent, instruments, end_events - start_events, end_cycle - start_cycle, rate,
+        "MEASURE throughput (%0d%% corrupted ingress, %0d instrument%s): %0d events in %0d cycles = %.4f per cycle = %.1f M events/s (no target)",
+        corrupt_percent, instruments, (instruments == 1) ? "" : "s", end_events - start_events, end_cycle - start_cycle, rate,
         rate * 400.0);
   end
 endtask
