@@ -20,8 +20,11 @@
 
     // The last bucket starts at last. Orders A1 and D1 enter exactly the dwell before it, A2
     // and D2 one ns later, and A3 and D3 so late that entry plus dwell passes 2^64. E1 and D4
-    // are old by the time of the cancels.
-    task end_round(int shift, int unsigned dwell, bit first, bit fire_by_time_event);
+    // are old by the time of the cancels. The A orders sell and the D orders buy. With D5 on
+    // instrument 1 the session holds more orders than instrument 0 has bids, so the mass
+    // cancel walks the levels instead of the session.
+    task end_round(int shift, int unsigned dwell, bit first, bit fire_by_time_event,
+                   bit level_walk);
       longint unsigned last = 64'hFFFF_FFFF_FFFF_FFFF - ((longint'(1) << shift) - 1);
       longint unsigned cancel_a1;
       longint unsigned mass_seq;
@@ -30,37 +33,43 @@
       end_setup(shift, dwell, first);
 
       at(last - dwell - 100);
-      add(0, 1, 0, Buy, ORD_LIMIT, 'hE1, 100, 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hE1, 300, 10);
       add(1, 1, 0, Buy, ORD_LIMIT, 'hD4, 105, 10);
+      if (level_walk) add(1, 1, 1, Buy, ORD_LIMIT, 'hD5, 105, 10);
       at(last - dwell);
-      add(0, 1, 0, Buy, ORD_LIMIT, 'hA1, 110, 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hA1, 310, 10);
       add(1, 1, 0, Buy, ORD_LIMIT, 'hD1, 115, 10);
       add(0, 1, 1, Buy, ORD_LIMIT, 'hB1, 110, 10);
       at(last - dwell + 1);
-      add(0, 1, 0, Buy, ORD_LIMIT, 'hA2, 120, 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hA2, 320, 10);
       add(1, 1, 0, Buy, ORD_LIMIT, 'hD2, 125, 10);
       at(last - 30);
-      add(0, 1, 0, Buy, ORD_LIMIT, 'hA3, 130, 10);
+      add(0, 1, 0, Sell, ORD_LIMIT, 'hA3, 330, 10);
       add(1, 1, 0, Buy, ORD_LIMIT, 'hD3, 135, 10);
 
       // single cancels
       at(last - 20);
-      cancel_a1 = defer(0, 1, 0, Buy, 'hA1);
+      cancel_a1 = defer(0, 1, 0, Sell, 'hA1);
       expect_true(due_ts(last - dwell, dwell) == last, {tag, ": A1 due in the last bucket"});
-      cancel(0, 1, 0, Buy, 'hA2);
+      cancel(0, 1, 0, Sell, 'hA2);
       expect_reject({tag, ": cancel one ns past the last bucket's start"}, RSN_MRT);
-      cancel(0, 1, 0, Buy, 'hA3);
+      cancel(0, 1, 0, Sell, 'hA3);
       expect_reject({tag, ": cancel past 2^64"}, RSN_MRT);
-      cancel(0, 1, 0, Buy, 'hE1);
+      cancel(0, 1, 0, Sell, 'hE1);
       expect_kinds({tag, ": eligible cancel"}, "X/L");
       cancel(0, 1, 1, Buy, 'hB1);
       expect_reject({tag, ": reject mode"}, RSN_MRT);
 
-      // mass cancel over the session: D4 old, D1 deferred, D2 and D3 stay
-      mass_cancel(1, 1, 0, SIDE_BOTH);
+      // mass cancel of the bids: D4 old, D1 deferred, D2 and D3 stay
+      mass_cancel(1, 1, 0, Buy);
       mass_seq = last_seq;
-      expect_kinds({tag, ": mass cancel"}, "CDS/L");
-      expect_walk({tag, ": mass cancel"}, '{'hD4, 'hD1});
+      if (level_walk) begin
+        expect_kinds({tag, ": mass cancel over the levels"}, "DCS/L");
+        expect_walk({tag, ": mass cancel over the levels"}, '{'hD1, 'hD4});
+      end else begin
+        expect_kinds({tag, ": mass cancel over the session"}, "CDS/L");
+        expect_walk({tag, ": mass cancel over the session"}, '{'hD4, 'hD1});
+      end
       expect_summary({tag, ": mass cancel"}, RSN_MASS_CANCEL, 1, 1, 2, 0);
       expect_true(wheel_pending == 2, {tag, ": two cancels wait"});
       check_state({tag, ": cancels"});
@@ -101,9 +110,9 @@
       ts_step = 0;
       open_session(0, 1);
       open_session(1, 1);
-      end_round(20, 3_000_000, 1'b1, 1'b1);
-      end_round(10, 3000, 1'b0, 1'b0);
-      end_round(6, 200, 1'b0, 1'b1);
+      end_round(20, 3_000_000, 1'b1, 1'b1, 1'b0);
+      end_round(10, 3000, 1'b0, 1'b0, 1'b1);
+      end_round(6, 200, 1'b0, 1'b1, 1'b1);
       halt_and_purge(0);
       halt_and_purge(1);
       check_state("mrt end");
