@@ -214,6 +214,14 @@ handle, and each writes its quantity word with the mark clear (a full fill
 also writes it filled). A firing therefore tells a resting order from a gone
 one by the entry sequence number and the word.
 
+An order that entered at or after ``2^64 - 2^shift - dwell + 1`` has no due
+bucket, because entry time plus dwell would pass the start of the last bucket
+of 64-bit time. The high bits of that bound are all ones, so stage 3 forms
+only its low bits from the dwell and the shift, and stage 4 compares the
+order's entry time with them beside the age test. Stage 5 decides from the
+registered flag and rejects such a cancel with MRT, or keeps such an order of
+a mass cancel, with no arithmetic on the record in the decision.
+
 Drain
 -----
 

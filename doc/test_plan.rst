@@ -268,7 +268,9 @@ The proofs run in SymbiYosys at the proof size of the specification, and
      - ``smtbmc yices``, k-induction, unbounded
    * - ``mrt_due``, task ``due_cover``
      - a pushed deferral whose entry time plus dwell carries into the high
-       half, and one whose sum passes 2^64, are both reachable
+       half, one due in the last bucket of 64-bit time, and a cancel and a
+       mass cancel's order whose due bucket would lie past it are all
+       reachable
      - ``smtbmc yices``, cover, depth 12
 
 Sequencer proofs
@@ -448,8 +450,13 @@ decision saw in a shadow that moves with the stage registers, and checks the
 pushed value against them. The bucket shift is chosen once from 6 to 20,
 because a shift change is refused while any order rests.
 
-We write ``E`` for entry time plus dwell, taken 66 bits wide. A push is
-checked when the dwell is 1 to 15 buckets. A zero dwell never defers.
+We write ``E`` for entry time plus dwell, taken 66 bits wide, and ``L`` for
+2^64 - 2^shift, the start of the last bucket of 64-bit time. Stage 3 forms the
+low bits of the first entry time with ``E`` above ``L``, stage 4 compares the
+order's entry time with them, and stage 5 decides from that flag. The harness
+also records whether the decided event read its order in stage 4. It assumes
+that a cancel by key comes from a message, as the issue stage makes it, so
+that a cancel found in the directory always reads its order.
 
 .. list-table::
    :header-rows: 1
@@ -457,30 +464,56 @@ checked when the dwell is 1 to 15 buckets. A zero dwell never defers.
 
    * - property
      - meaning
+   * - ``past_end_not_deferred``
+     - a decision to defer never has ``E`` above ``L``
+   * - ``past_end_rejected``
+     - an ineligible cancel in defer mode with ``E`` above ``L``, which passed
+       every check ahead of MRT, is rejected with MRT
+   * - ``past_end_kept``
+     - an ineligible order of a mass cancel in defer mode with ``E`` above
+       ``L``, neither skipped nor passed over, is counted as kept (stage 6
+       can still cancel it when its level record is clear)
+   * - ``due_before_end``
+     - every push has ``E`` at most ``L``, whatever the dwell
+   * - ``due_start_fits``
+     - the pushed bucket is at most ``L >> shift``, so its start
+       ``due << shift`` is a 64-bit time
    * - ``due_formula``
-     - for ``E`` at most 2^64, the pushed bucket is ``(E + 2^shift - 1) >> shift``
+     - the pushed bucket is ``(E + 2^shift - 1) >> shift``
    * - ``due_covers_dwell``
-     - for ``E`` at most 2^64, ``due << shift`` is at least ``E``
+     - ``due << shift`` is at least ``E``
    * - ``due_first_boundary``
-     - for ``E`` at most 2^64, ``(due - 1) << shift`` is below ``E``
+     - ``(due - 1) << shift`` is below ``E``
    * - ``due_after_event``, ``due_within_wheel``
      - when the cancel was ineligible (event time at or after the entry time
        and less than the dwell after it), the due bucket is 1 to 16 buckets
        after the event's own bucket, which is the range the timer wheel takes
-   * - ``due_wraps``
-     - for ``E`` above 2^64, the pushed bucket is
-       ``((E - 1) mod 2^64 >> shift) + 1``
+   * - ``stage_cancel_message``, ``stage_4_end``, ``stage_5_found``,
+       ``stage_5_past_end``, ``stage_deferral_before_end``
+     - helper invariants of the flag in stages 3 to 5 and of deferrals in
+       stages 6 to 8
    * - ``stage_6_low``, ``stage_6_high``, ``stage_7_sum``, ``stage_8_shifted``
      - helper invariants of the partial sums in stages 6 to 8
 
-The last row states what the design does past the end of 64-bit time. The sum
-wraps, and the cancel would fall due in one of the first buckets of time. The
-specification gives no range for timestamps, and this needs an entry time
-within 15 buckets of 2^64 ns, which lies in the year 2554.
+The properties of a push from ``due_start_fits`` down are checked when the
+dwell is 1 to 15 buckets. A zero dwell never defers. The decision properties
+hold for any dwell, because the flag is exact for every 32-bit dwell.
 
-Three faults planted in a copy of the RTL each make ``due`` fail: a floor in
-place of the ceiling (no final increment), a missing subtraction of one in
-stage 5, and a dropped carry into the high half in stage 6.
+Faults planted in a copy of the RTL each make a property fail:
+
+* a floor in place of the ceiling (no final increment), which fails
+  ``due_formula`` and ``due_covers_dwell``;
+* a missing subtraction of one in stage 5, which fails ``stage_6_low``;
+* a dropped carry into the high half in stage 6, which fails ``stage_7_sum``;
+* a single cancel deferred whatever the flag, which fails
+  ``past_end_rejected``;
+* an order of a mass cancel deferred whatever the flag, which fails
+  ``past_end_kept`` and ``past_end_not_deferred``.
+
+The first and the fourth fail the induction step of ``due`` only, because a
+push or a decision lies deeper than the four steps of its base case. Run as a
+bounded check to depth 12, they and the fifth give a trace from reset that
+fails the properties named.
 
 The drain of the wheel ahead of a later bucket (amp_core_hc with
 amp_mrt_wheel) has no unit proof. Induction over it with the real wheel did

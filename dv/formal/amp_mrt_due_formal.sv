@@ -68,6 +68,12 @@ module amp_mrt_due_formal
     assume (bucket_shift >= BucketShiftMin && bucket_shift <= BucketShiftMax);
   end
 
+  // A cancel by key always comes from a message, so it reads its order
+  // whenever the directory finds it.
+  always_comb begin
+    assume (!issue_valid || issue_event.op != OP_CANCEL || issue_event.vev.ev.kind == EV_MESSAGE);
+  end
+
   // ---------------------------------------------------------------------------
   // BOOK STAGES 0 TO 9
   // ---------------------------------------------------------------------------
@@ -177,16 +183,28 @@ module amp_mrt_due_formal
     return (sum + (wide_t'(1) << shift) - wide_t'(1)) >> shift;
   endfunction
 
+  // The last bucket of 64-bit time starts at 2^64 - 2^shift.
+  wide_t last_start;
+
+  assign last_start = (wide_t'(1) << TsWidth) - (wide_t'(1) << bucket_shift);
+
+  function automatic logic past_end(input ts_t entry_ts, input dwell_t dwell, input wide_t last);
+    return wide_t'(entry_ts) + wide_t'(dwell) > last;
+  endfunction
+
+  function automatic due_end_t end_low(input dwell_t dwell, input bucket_shift_t shift);
+    return due_end_t'((wide_t'(1) << TsWidth) - (wide_t'(1) << shift) - wide_t'(dwell) + 1'b1);
+  endfunction
+
   due_input_t pushed;
   wide_t      eligible_at;  // entry time plus dwell
   wide_t      due_wide;
   wide_t      due_start;
   wide_t      before_start;
   wide_t      reference;
-  wide_t      wrapped;
   bucket_t    event_bucket;
+  bucket_t    last_bucket;
   logic       dwell_legal;
-  logic       in_range;
   logic       ineligible;
 
   assign pushed = shadow_q[Shadows-1];
@@ -195,13 +213,12 @@ module amp_mrt_due_formal
   assign due_start = due_wide << bucket_shift;
   assign before_start = (due_wide - wide_t'(1)) << bucket_shift;
   assign reference = wide_ceiling(eligible_at, bucket_shift);
-  assign wrapped = wide_t'(ts_t'(eligible_at - wide_t'(1)) >> bucket_shift) + wide_t'(1);
   assign event_bucket = pushed.event_ts >> bucket_shift;
+  assign last_bucket = bucket_t'(last_start >> bucket_shift);
 
   // A zero dwell never defers, and commit refuses more than 15 buckets.
   assign dwell_legal = pushed.dwell != '0 &&
                        wide_t'(pushed.dwell) <= (wide_t'(WheelSlots - 1) << bucket_shift);
-  assign in_range = eligible_at <= (wide_t'(1) << TsWidth);
   assign ineligible = pushed.event_ts >= pushed.entry_ts &&
                       pushed.event_ts - pushed.entry_ts < ts_t'(pushed.dwell);
 
@@ -216,25 +233,68 @@ module amp_mrt_due_formal
                    wide_t'(pushed.entry_ts[TsWidth-1:DwellWidth]);
 
   always_comb begin
-    if (checked && dwell_legal && in_range) begin
+    if (checked) begin
+      due_before_end : assert (eligible_at <= last_start);
+    end
+    if (checked && dwell_legal) begin
       due_formula : assert (due_wide == reference);
       due_covers_dwell : assert (due_start >= eligible_at);
       due_first_boundary : assert (before_start < eligible_at);
+      due_start_fits : assert (push_due_bucket <= last_bucket);
     end
-    if (checked && dwell_legal && in_range && ineligible) begin
+    if (checked && dwell_legal && ineligible) begin
       due_after_event : assert (push_due_bucket > event_bucket);
       due_within_wheel : assert (push_due_bucket <= event_bucket + bucket_t'(WheelSlots));
     end
 
-    // Past 2^64 the sum wraps and the cancel falls due in a bucket near 0.
-    if (checked && dwell_legal && !in_range) begin
-      due_wraps : assert (due_wide == wrapped);
+    if (checked) begin
+      deferral_carries : cover (dwell_legal && ineligible && carries);
+      deferral_last_bucket : cover (dwell_legal && eligible_at == last_start);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DECISION PAST THE END OF TIME
+  // ---------------------------------------------------------------------------
+  logic found_q;  // the event in stage 5 read its order in stage 4
+  logic decided_past_end;
+  logic decided_blocked;  // ineligible in defer mode, past the end of time
+  logic decided_cancel;  // a cancel that passed every check ahead of MRT
+  logic decided_mass;  // an order of a mass cancel that is not skipped
+
+  always_ff @(posedge clk) begin
+    if (advance && !advance_hold) begin
+      found_q <= u_lookup.order_found_4;
+    end
+  end
+
+  assign decided_past_end = past_end(
+      decided_event.rec.entry_ts, decided_event.vev.cfg.dwell, last_start
+  );
+  assign decided_blocked = decided_valid && decided_past_end && !decided_event.eligible &&
+                           decided_event.vev.cfg.mrt_mode == MRT_DEFER;
+  assign decided_cancel = decided_event.op == OP_CANCEL && !decided_event.closed &&
+                          decided_event.vev.reject == RSN_NONE && decided_event.dir.hit &&
+                          !decided_event.mismatch && !decided_event.qty.cancel_pending;
+  assign decided_mass = decided_event.op == OP_HCANCEL && decided_event.hc_kind == HC_MASS &&
+                        !(decided_event.hc_filter && u_lookup.other_session) &&
+                        !decided_event.qty.cancel_pending;
+
+  always_comb begin
+    if (decided_valid && decided_event.action == ACT_DEFER) begin
+      past_end_not_deferred : assert (!decided_past_end);
+    end
+    if (decided_blocked && decided_cancel) begin
+      past_end_rejected :
+      assert (decided_event.action == ACT_REJECT && decided_event.reason == RSN_MRT);
+    end
+    if (decided_blocked && decided_mass) begin
+      past_end_kept :
+      assert (decided_event.action == ACT_NONE && decided_event.hc_count == WALK_COUNT_KEPT);
     end
 
-    if (checked) begin
-      deferral_carries : cover (dwell_legal && in_range && ineligible && carries);
-      deferral_wraps : cover (dwell_legal && !in_range);
-    end
+    past_end_cancel : cover (decided_blocked && decided_cancel);
+    past_end_mass : cover (decided_blocked && decided_mass);
   end
 
   // ---------------------------------------------------------------------------
@@ -251,7 +311,44 @@ module amp_mrt_due_formal
   assign sum_7 = shadow_q[1].entry_ts + ts_t'(shadow_q[1].dwell) - ts_t'(1);
   assign shifted_8 = (shadow_q[2].entry_ts + ts_t'(shadow_q[2].dwell) - ts_t'(1)) >> bucket_shift;
 
+  for (genvar stage = 0; stage < LookupStages; stage++) begin : g_lookup_stage
+    always_comb begin
+      if (u_lookup.valid_q[stage] && u_lookup.event_q[stage].op == OP_CANCEL) begin
+        stage_cancel_message : assert (u_lookup.event_q[stage].vev.ev.kind == EV_MESSAGE);
+      end
+    end
+  end
+
+  for (genvar stage = 0; stage < Shadows; stage++) begin : g_update_stage
+    always_comb begin
+      if (rst_n && filled_q > 2'(stage) && u_update.valid_q[stage] &&
+          u_update.event_q[stage].action == ACT_DEFER) begin
+        stage_deferral_before_end :
+        assert (!past_end(shadow_q[stage].entry_ts, shadow_q[stage].dwell, last_start));
+      end
+    end
+  end
+
   always_comb begin
+    if (u_lookup.valid_q[4]) begin
+      stage_4_end :
+      assert (u_lookup.event_q[4].due_end_low == end_low(
+          u_lookup.event_q[4].vev.cfg.dwell, bucket_shift
+      ));
+    end
+    if (u_lookup.valid_q[5] && found_q) begin
+      stage_5_past_end :
+      assert (u_lookup.event_q[5].due_past_end == past_end(
+          u_lookup.event_q[5].rec.entry_ts, u_lookup.event_q[5].vev.cfg.dwell, last_start
+      ));
+    end
+    if (u_lookup.valid_q[5] && (u_lookup.event_q[5].op == OP_HCANCEL ||
+                                (u_lookup.event_q[5].op == OP_CANCEL &&
+                                 u_lookup.event_q[5].vev.reject == RSN_NONE &&
+                                 u_lookup.event_q[5].dir.hit))) begin
+      stage_5_found : assert (found_q);
+    end
+
     if (rst_n && filled_q >= 2'd1) begin
       stage_6_low : assert (low_held_6 == low_sum_6);
       stage_6_high :
