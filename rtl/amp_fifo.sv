@@ -16,12 +16,14 @@ module amp_fifo #(
 
   localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned Slots = 2 ** PointerWidth;  // slots a pointer can name
   localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(Depth - 1);
   localparam logic [PointerWidth-1:0] PointerStep = PointerWidth'(1);
   localparam logic [CountWidth-1:0] CountFull = CountWidth'(Depth);
   localparam logic [CountWidth-1:0] CountStep = CountWidth'(1);
 
   logic [       Depth-1:0][Width-1:0] slot_q;
+  logic [       Slots-1:0][Width-1:0] slot_view;  // slots past the depth read zero
   logic [PointerWidth-1:0]            write_pointer_q;
   logic [PointerWidth-1:0]            read_pointer_q;
   logic [  CountWidth-1:0]            count_q;
@@ -30,7 +32,7 @@ module amp_fifo #(
 
   assign in_ready  = count_q != CountFull;
   assign out_valid = count_q != '0;
-  assign out_data  = slot_q[read_pointer_q];
+  assign out_data  = slot_view[read_pointer_q];
   assign count     = count_q;
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
@@ -41,6 +43,10 @@ module amp_fifo #(
       slot_q[write_pointer_q] <= in_data;
     end
   end
+
+  // A pointer has room for more slots than a depth that is not a power of two. The read goes
+  // through a view padded with zero slots, so that no read can pass the end of the array.
+  assign slot_view = (Slots * Width)'(slot_q);
 
   // POINTERS
   function automatic logic [PointerWidth-1:0] next_slot(logic [PointerWidth-1:0] slot);

@@ -39,12 +39,13 @@ module amp_ram_array #(
     localparam int unsigned AddressWidth = $clog2(Depth);
     localparam int unsigned TileAddressWidth = $clog2(TileDepth);
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned RowSlots = 2 ** RowWidth;  // rows a row index can name
 
     logic [TileAddressWidth-1:0]            rd_tile_addr;
     logic [TileAddressWidth-1:0]            wr_tile_addr;
     logic [        RowWidth-1:0]            rd_row;
     logic [        RowWidth-1:0]            wr_row;
-    logic [            Rows-1:0][Width-1:0] row_rd_data;
+    logic [        RowSlots-1:0][Width-1:0] row_rd_data;  // rows past the last read zero
     logic                                   read_q;
     logic [        RowWidth-1:0]            rd_row_q;
     logic [           Width-1:0]            hold_q;
@@ -83,6 +84,12 @@ module amp_ram_array #(
             .wr_data(wr_data[Low+:Bits])
         );
       end
+    end
+
+    // A row index has room for more rows than a count that is not a power of two, so the
+    // output select sees zero rows there and never reads past the end of row_rd_data.
+    for (genvar row = Rows; row < RowSlots; row++) begin : g_no_row
+      assign row_rd_data[row] = '0;
     end
 
     // OUTPUT SELECT AND HOLD
