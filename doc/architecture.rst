@@ -106,6 +106,22 @@ Book stages
    the per-lane session bitmap are touched only by the session unit of the
    order store, which finishes each update before the next begins.
 
+Events of one instrument do not overlap in the book stages. An event reads
+its level records (pointer, aggregate and MRT record) in stages 1 and 4 and
+writes them in stages 6 and 7, and its occupancy changes and any new search
+of the best prices follow after that. The issue stage judges a crossing order
+and its start level from those best prices. A second event of the instrument
+one slot behind would read a level record before the first had written it,
+and would be judged against stale occupancy and best prices. The scoreboard
+therefore holds an event while a book stage holds a new order, cancel,
+replace or cancel by handle of its instrument, or while the instrument has
+occupancy updates queued or a best search running. Overlap would need the
+level records of stages 6 and 7 forwarded by level address to the reads in
+stages 1 and 4, and occupancy and best prices forwarded to the issue stage.
+Traffic on one instrument therefore runs at one event per book pass, and only
+a mix of instruments fills every issue slot. Cancels by handle follow each
+other more closely, as described under Deferred cancels and walks.
+
 Book state
 ==========
 
