@@ -106,6 +106,22 @@ Book stages
    the per-lane session bitmap are touched only by the session unit of the
    order store, which finishes each update before the next begins.
 
+Events of one instrument do not overlap in the book stages. An event reads
+its level records (pointer, aggregate and MRT record) in stages 1 and 4 and
+writes them in stages 6 and 7, and its occupancy changes and any new search
+of the best prices follow after that. The issue stage judges a crossing order
+and its start level from those best prices. A second event of the instrument
+one slot behind would read a level record before the first had written it,
+and would be judged against stale occupancy and best prices. The scoreboard
+therefore holds an event while a book stage holds a new order, cancel,
+replace or cancel by handle of its instrument, or while the instrument has
+occupancy updates queued or a best search running. Overlap would need the
+level records of stages 6 and 7 forwarded by level address to the reads in
+stages 1 and 4, and occupancy and best prices forwarded to the issue stage.
+Traffic on one instrument therefore runs at one event per book pass, and only
+a mix of instruments fills every issue slot. Cancels by handle follow each
+other more closely, as described under Deferred cancels and walks.
+
 Book state
 ==========
 
@@ -213,6 +229,14 @@ order leaves the book only by a fill, a self-trade cancel or a cancel by
 handle, and each writes its quantity word with the mark clear (a full fill
 also writes it filled). A firing therefore tells a resting order from a gone
 one by the entry sequence number and the word.
+
+An order that entered at or after ``2^64 - 2^shift - dwell + 1`` has no due
+bucket, because entry time plus dwell would pass the start of the last bucket
+of 64-bit time. The high bits of that bound are all ones, so stage 3 forms
+only its low bits from the dwell and the shift, and stage 4 compares the
+order's entry time with them beside the age test. Stage 5 decides from the
+registered flag and rejects such a cancel with MRT, or keeps such an order of
+a mass cancel, with no arithmetic on the record in the decision.
 
 Drain
 -----
