@@ -74,8 +74,9 @@ Areas
        events, handle reuse, WHEEL_FULL at 4,096 and CANCEL_PENDING, and cancels
        and mass cancels whose entry plus dwell lies at the start of the last bucket
        of 64-bit time, one ns after it and past 2^64, at bucket shifts 20, 10 and
-       6 with both walks of the mass cancel (``book_mrt_end``), and such a cancel rejected with MRT rather than
-       WHEEL_FULL while the wheel is full (``book_mrt_end_full``); STP in every
+       6 with both walks of the mass cancel (``book_mrt_end``), and such a
+       cancel rejected with MRT rather than WHEEL_FULL while the wheel is full
+       (``book_mrt_end_full``); STP in every
        mode against eligible and MRT-protected orders within and across levels,
        in FOK and on crossing replaces, with the fill rate; mass cancels with
        both walk choices, mixed levels in reject and defer mode, DR-6, DR-12 and
