@@ -23,27 +23,38 @@
 #
 # The three tasks take about ten minutes each on one core, and each further frame costs more
 # than the one before.
+#
+# free: the free list alone, proved by 1-induction in under a minute, for a caller that frees
+# only handles it holds. The harness states it as distinct handles and a total, because the
+# per-handle place count of handle_on_one_list did not finish its induction step in ten
+# minutes with yices or bitwuzla.
 
 [tasks]
 empty
 seeded
 deferred
+free
 
 [options]
-mode bmc
+~free: mode bmc
+free: mode prove
+free: depth 1
 empty: depth 43
 seeded: depth 35
 deferred: depth 40
 vcd_sim on
 
 [engines]
-abc bmc3
+~free: abc bmc3
+free: smtbmc bitwuzla
 
 [script]
 empty: read_slang -D SYNTHESIS -D BOOK_SEED=0 -D BOOK_FREE_START=171 -f dv/formal/book_formal.f --top amp_book_formal
 seeded: read_slang -D SYNTHESIS -D BOOK_SEED=1 -D BOOK_FREE_START=246 -f dv/formal/book_formal.f --top amp_book_formal
 deferred: read_slang -D SYNTHESIS -D BOOK_SEED=2 -D BOOK_FREE_START=308 -f dv/formal/book_formal.f --top amp_book_formal
-prep -top amp_book_formal
+free: read_slang -D SYNTHESIS -D AMP_CFG_PROOF rtl/amp_pkg.sv rtl/amp_ram_pkg.sv rtl/amp_ram_flops.sv rtl/amp_ram_tile_macro.sv rtl/amp_ram_array.sv rtl/amp_ram_sp.sv rtl/amp_fifo.sv rtl/amp_store_free_list.sv amp_book_free_formal.sv --top amp_book_free_formal
+~free: prep -top amp_book_formal
+free: prep -top amp_book_free_formal
 memory_map
 opt -fast
 async2sync
@@ -59,3 +70,4 @@ dv/formal/book_formal.f book_formal.f
 dv/formal/amp_book_check.sv amp_book_check.sv
 dv/formal/amp_book_mrt_check.sv amp_book_mrt_check.sv
 dv/formal/amp_book_formal.sv amp_book_formal.sv
+amp_book_free_formal.sv
