@@ -67,6 +67,10 @@ module amp_book_sva
     input logic    [PrefetchDepth-1:0][HandleWidth-1:0] prefetch_slots,
     input logic                                         prefetch_read_pointer,
     input logic    [              1:0]                  prefetch_count,
+    input logic                                         prefetch_write_slot,
+    input logic                                         alloc_accept,
+    input handle_t                                      alloc_handle,
+    input count_t                                       live_orders,
     input logic    [  ReturnDepth-1:0][HandleWidth-1:0] return_slots,
     input logic    [              2:0]                  return_read_pointer,
     input logic    [              3:0]                  return_count,
@@ -466,6 +470,64 @@ module amp_book_sva
   else $error("%m: %s", failure_q);
 
   // ---------------------------------------------------------------------------
+  // FREE LIST
+  // ---------------------------------------------------------------------------
+  // A handle is held from its allocation until it is freed. The free list
+  // moves handles only between its stack, a stack read and the prefetch
+  // queue, so its handles stay distinct and unheld when every freed handle
+  // was held and no allocated one was. Those are checked as handles come and
+  // go, and the counts in every cycle.
+  logic held       [NumOrders];
+  int   held_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < NumOrders; h++) held[h] = 1'b0;
+      held_count = 0;
+    end else begin
+      if (alloc_accept) begin
+        held[alloc_handle] = 1'b1;
+        held_count++;
+      end
+      if (free_accept) begin
+        held[list_wdata] = 1'b0;
+        held_count--;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_accept |-> held[list_wdata])
+  else $error("%m: handle %0d freed while not held", $sampled(list_wdata));
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_accept |-> !held[alloc_handle])
+  else $error("%m: handle %0d allocated while held", $sampled(alloc_handle));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_accept |-> count_t'(list_wdata) < high_water)
+  else $error("%m: handle %0d freed at or above the high-water mark", $sampled(list_wdata));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_accept |-> count_t'(alloc_handle) < high_water)
+  else $error("%m: handle %0d allocated at or above the high-water mark", $sampled(alloc_handle));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stack_count <= count_t'(NumOrders) && high_water <= count_t'(NumOrders) &&
+      int'(prefetch_count) + int'(read_pending) <= PrefetchDepth)
+  else $error("%m: free list counts out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prefetch_write_slot == (prefetch_read_pointer ^ prefetch_count[0]))
+  else $error("%m: prefetch pointers disagree with its count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(stack_count) + int'(read_pending) + int'(prefetch_count) + held_count ==
+      int'(high_water))
+  else $error("%m: free and held handles do not add up to the high-water mark");
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(live_orders) == held_count)
+  else $error("%m: live order count %0d, held handles %0d", $sampled(live_orders), held_count);
+
+  // ---------------------------------------------------------------------------
   // MINIMUM RESTING TIME
   // ---------------------------------------------------------------------------
   // A deferred cancel keeps the dwell of the cycle it entered the wheel, and
@@ -662,6 +724,10 @@ bind amp_engine amp_book_sva u_amp_book_sva (
     .prefetch_slots       (u_order_store.u_free_list.u_prefetch.slot_q),
     .prefetch_read_pointer(u_order_store.u_free_list.u_prefetch.read_pointer_q),
     .prefetch_count       (u_order_store.u_free_list.u_prefetch.count_q),
+    .prefetch_write_slot  (u_order_store.u_free_list.u_prefetch.write_pointer_q),
+    .alloc_accept         (u_order_store.u_free_list.alloc_accept),
+    .alloc_handle         (u_order_store.u_free_list.alloc_handle),
+    .live_orders          (u_order_store.u_free_list.live_q),
     .return_slots         (u_match_core.u_queues.u_free_queue.slot_q),
     .return_read_pointer  (u_match_core.u_queues.u_free_queue.read_pointer_q),
     .return_count         (u_match_core.u_queues.u_free_queue.count_q),
