@@ -250,6 +250,10 @@ The proofs run in SymbiYosys at the proof size of the specification, and
      - the book properties below, in defer mode with STP cancel both, from a
        book of six resting orders with four cancels waiting in the timer wheel
      - ``abc bmc3``, depth 40
+   * - ``book``, task ``free``
+     - the free list of the order store alone: no handle lost or held twice
+       (see Free list proof)
+     - ``smtbmc bitwuzla``, 1-induction, unbounded
    * - ``wheel``, task ``bounded``
      - the timer wheel alone: every pool entry in exactly one place, slot
        lists linked in push order with counts, heads and tails that match,
@@ -408,6 +412,31 @@ cancel that cancels eligible orders. Longer sequences, egress backpressure
 and several instruments are not covered either. All of these rest on
 simulation with the bound checker.
 
+We also tried to prove ``handle_on_one_list`` and ``level_aggregate_sum`` by
+k-induction with ``smtbmc`` on the seeded harness, with both asserted for every
+handle and every level in every settled cycle, together with
+``level_list_linked``, ``level_open_positive``, ``book_uncrossed`` and
+``best_from_occupancy``. The induction step starts from any state, and every
+counterexample we saw was a state that the simulated start rules out:
+
+* at k = 3, free events open while the script was at its fourth event, with
+  the fill loop and the uncross busy at once (a removal with no report)
+* at k = 1 without the MRT properties, free events open before the
+  instrument sweep had finished
+* at k = 1 with the invariants asserted only once the script and the sweep
+  were done, the settled-cycle check of ``level_open_positive`` failing in
+  a state where the script had not started
+
+Each run took 10 to 15 minutes, most of it building the model of the whole
+engine. The next run, which also asserts that the harness registers keep the
+values the script leaves them with, had not finished building after 19
+minutes on the loaded machine and was stopped. No counterexample had yet
+reached the engine's own state, where the stage registers, the directory,
+the session lists, the timer wheel and instrument control would each need
+invariants tying them to the book RAMs. The two properties therefore stay
+bounded at the depths above. Only the free list part of
+``handle_on_one_list`` is proved unbounded (see Free list proof).
+
 The same properties are checked in every simulation of the engine by the bound
 checker ``amp_book_sva``, which the book and top-level file lists include. It
 follows the book RAMs through their write ports, walks a level again at the
@@ -416,6 +445,57 @@ places of every handle that moved, so it works at every size. The tests
 ``book_checks_small``, ``book_checks_small_mrt`` and ``book_checks_mrt`` run
 crossing random traffic through the book testbench at the proof size and at
 full size, the last two with MRT in reject mode and a dwell of 3 ns.
+
+Free list proof
+---------------
+
+The harness ``amp_book_free_formal`` drives ``amp_store_free_list`` alone, with
+allocations and frees chosen by the solver. It frees only a handle that it
+holds, that is one allocated and not freed since, which is what
+``handle_on_one_list`` shows of the match core. The free handles are those in
+the stack, in a stack read on its way to the prefetch queue and in the prefetch
+queue. The properties below are immediate assertions and prove by 1-induction.
+The task's own steps take under a minute in ``make formal``, the induction
+step 33 s of it. A planted fault that lets a refill read start while the
+prefetch queue has no room for it fails ``free_counts_in_range`` at step 8
+of a bounded run and leaves the induction step open. The same fault fails
+``book_checks_small`` through the bound checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - property
+     - meaning
+   * - ``free_distinct``
+     - the free handles are distinct
+   * - ``free_below_high_water``
+     - every free and every held handle is below the high-water mark
+   * - ``free_not_held``
+     - no free handle is held
+   * - ``free_complete``
+     - the free and the held handles together number the high-water mark, so
+       with the three properties above none is lost
+   * - ``free_counts_in_range``
+     - the stack count and the high-water mark are at most the number of
+       orders, and the prefetch queue has room for a stack read in flight
+   * - ``free_prefetch_pointers``
+     - the prefetch queue's write pointer is its read pointer plus its count
+   * - ``free_live_count``
+     - the live order count equals the number of held handles
+
+A count of the places of each handle, as ``handle_on_one_list`` takes it, says
+the same, but neither yices nor bitwuzla finished that induction step in ten
+minutes.
+
+The bound checker ``amp_book_sva`` checks these at every size in a form that
+needs no search of the stack. It follows the held handles through the
+allocation and free ports and checks that every freed handle was held and
+below the high-water mark, that no allocated handle was held and that every
+allocated one is below the mark. The counts, the prefetch pointers and the
+live order count are checked in every cycle. Since the free list only moves
+handles between its stack, a stack read and the prefetch queue, these give
+the same guarantee along a simulation.
 
 Wheel proof
 -----------
