@@ -27,6 +27,8 @@ SIM_CACHE ?= $(BUILD)/sim-cache
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_ENFORCE ?= 1
+COVERAGE_EXCLUSIONS := $(wildcard dv/coverage/exclusions.tsv)
+TEST_PLAN := doc/test_plan.rst
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS ?= $(wildcard dv/formal/*.sby)
 MUTANT_DIR ?= $(BUILD)/mutants
@@ -161,11 +163,13 @@ formal-%: dv/formal/%.sby
 
 # COVERAGE
 # Verilator builds each testbench and file list once with line coverage, which also counts every
-# branch arm, and every test then runs from its build with a random start state. A failed build
-# leaves no binary, so each of its tests fails. The C++ of a build is joined into two units, as
-# the build mode of Verilator does with -j 2, because one unit per file took about 50% more CPU
-# time.
-VERILATOR_COVERAGE_FLAGS ?= --cc --exe --main --timing --assert --coverage-line -Wno-fatal --quiet \
+# branch arm, and with the covergroups of the testbench monitors. Every test then runs from its
+# build with a random start state. The lines of dv/coverage/exclusions.tsv are left out of the
+# line and branch figures, and the bin report fails on a bin never hit that the test plan does
+# not exclude. A failed build leaves no binary, so each of its tests fails. The C++ of a build is
+# joined into two units, as the build mode of Verilator does with -j 2, because one unit per file
+# took about 50% more CPU time.
+VERILATOR_COVERAGE_FLAGS ?= --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal --quiet \
   --timescale 1ns/1ps --output-groups 2
 coverage_build = $($(1)_TOP)-$(subst /,-,$(basename $($(1)_F)))
 
@@ -192,7 +196,11 @@ coverage:
 	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log
-	@dv/coverage_summary.sh $(COVERAGE_DIR)/merged.info rtl/ | tee $(COVERAGE_DIR)/report.txt
+	@dv/coverage_summary.sh $(COVERAGE_DIR)/merged.info rtl/ $(COVERAGE_EXCLUSIONS) \
+	  > $(COVERAGE_DIR)/report.txt; echo $$? > $(COVERAGE_DIR)/report.status; cat $(COVERAGE_DIR)/report.txt
+	@python3 dv/coverage_bins.py $(COVERAGE_DIR)/merged.dat $(TEST_PLAN) > $(COVERAGE_DIR)/bins.txt; \
+	  echo $$? > $(COVERAGE_DIR)/bins.status; cat $(COVERAGE_DIR)/bins.txt
+	@[ "$$(cat $(COVERAGE_DIR)/report.status)" = 0 ]
 	@line=$$(awk '/^line/ { sub(/%/, "", $$3); print int($$3) }' $(COVERAGE_DIR)/report.txt); \
 	branch=$$(awk '/^branch/ { sub(/%/, "", $$3); print int($$3) }' $(COVERAGE_DIR)/report.txt); \
 	if [ $$line -ge $(COVERAGE_MIN) ] && [ $$branch -ge $(COVERAGE_MIN) ]; then \
@@ -202,6 +210,7 @@ coverage:
 	else \
 	  echo "coverage: below $(COVERAGE_MIN)% (threshold not yet enforced)"; \
 	fi
+	@[ "$$(cat $(COVERAGE_DIR)/bins.status)" = 0 ] || { echo "coverage: cover point bins missed"; exit 1; }
 	@exit $$(cat $(COVERAGE_DIR)/tests.status)
 
 # The C++ compile of each build is a sub-make, so it takes its jobs from the same pool. The second
