@@ -6,6 +6,7 @@ package amp_book_pkg;
   class amp_book_env;
     virtual amp_book_if vif;
     amp_ref_model model;
+    amp_book_cover_pkg::amp_book_cover cover_points;
 
     // ---------------------------------------------------------------------------
     // SETTINGS
@@ -353,7 +354,9 @@ package amp_book_pkg;
           (e.kind == EV_ADMIN && ((e.admin.op == ADM_STATE && e.admin.purge) ||
                                   (e.admin.op == ADM_SESSION_DOWN && e.admin.cancel))))
         walk_event[e.seq] = 1'b1;
+      cover_points.sample_before(e);
       model.engine_event(e, 1'b0);
+      cover_points.sample_after(e);
       last_reports = int'(model.rpt_seq - reports_before);
       last_md = int'(model.md_seq - md_before);
       last_seq = e.seq;
@@ -4400,6 +4403,8 @@ package amp_book_pkg;
         abort($sformatf("watchdog: the test did not end in %0d cycles", max_cycles));
     endtask
 
+    `include "amp_book_cover_tests.svh"
+
     // tests of an extended environment
     virtual task run_extra(string name, output bit found);
       found = 1'b0;
@@ -4468,6 +4473,7 @@ package amp_book_pkg;
         "review_admin_walk": test_review_admin_walk();
         "review_dwell": test_review_dwell();
         "review_level": test_review_level();
+        "cover_points": test_cover_points();
         default: begin
           bit found;
           run_extra(test_name, found);
@@ -4488,6 +4494,7 @@ package amp_book_pkg;
     function new(virtual amp_book_if vif);
       this.vif = vif;
       model = new();
+      cover_points = new(model);
     endfunction
 
   endclass

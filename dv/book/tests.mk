@@ -259,3 +259,8 @@ TESTS += book_auction_time
 book_auction_time_TOP  := amp_book_tb
 book_auction_time_F    := dv/book/book_tb.f
 book_auction_time_ARGS := +seed=45 +test=auction_time
+
+TESTS += book_cover_points
+book_cover_points_TOP  := amp_book_tb
+book_cover_points_F    := dv/book/book_tb.f
+book_cover_points_ARGS := +seed=1 +test=cover_points
