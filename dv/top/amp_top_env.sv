@@ -940,6 +940,7 @@ package amp_top_env_pkg;
     `include "amp_top_tests.svh"
     `include "amp_top_csr_tests.svh"
     `include "amp_top_mrt_tests.svh"
+    `include "amp_top_cover_tests.svh"
 
     // -------------------------------------------------------------------------
     // START
@@ -1006,6 +1007,7 @@ package amp_top_env_pkg;
       join_none
       if (is_register_test(test_name)) run_register_test(test_name);
       else if (is_mrt_test(test_name)) run_mrt_test(test_name);
+      else if (is_cover_test(test_name)) run_cover_test(test_name);
       else run_test(test_name);
       finish_test();
     endtask

@@ -10,6 +10,7 @@ module amp_top_tb;
   logic clk;
   amp_top_if top_if (.clk(clk));
   amp_top_env env;
+  amp_top_cover u_cover (.top_if(top_if));
 
   // ---------------------------------------------------------------------------
   // CLOCK AND TIME OF DAY

@@ -349,3 +349,8 @@ TESTS += top_mass_walk_choice
 top_mass_walk_choice_TOP  := amp_top_tb
 top_mass_walk_choice_F    := dv/top/top_tb.f
 top_mass_walk_choice_ARGS := +seed=1 +test=mass_walk_choice
+
+TESTS += top_cover_lanes
+top_cover_lanes_TOP  := amp_top_tb
+top_cover_lanes_F    := dv/top/top_tb.f
+top_cover_lanes_ARGS := +seed=1 +test=cover_lanes
