@@ -108,6 +108,8 @@ module amp_auction_scan_tb;
     rule_e    rule;
   } outcome_t;
 
+  `include "amp_auction_scan_cover.svh"
+
   function automatic agg_qty_t level_qty(input int side, input int level);
     level_addr_t address = {instrument, side[0], level_t'(level)};
     return book_occupied[address] ? book_agg[address] : '0;
@@ -252,6 +254,7 @@ module amp_auction_scan_tb;
       fail($sformatf("crossed %b, model %b", crossed, expected.crossed));
     end else if (expected.crossed) begin
       rule_count[expected.rule]++;
+      uncross_rule.sample(expected.rule);
       if (uncross_level !== level_t'(expected.level) || volume !== expected.volume ||
           uncross_price !== price_t'(expected.price)) begin
         fail($sformatf(
