@@ -100,7 +100,7 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (70)
+     - ``top_*`` (71)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument
@@ -486,6 +486,191 @@ The drain of the wheel ahead of a later bucket (amp_core_hc with
 amp_mrt_wheel) has no unit proof. Induction over it with the real wheel did
 not return. The deferred task of the book proof covers one drain, bounded,
 and simulation with the wheel's bound checker covers the rest.
+
+Cover points
+============
+
+The cover points are covergroups in the testbenches, never in the RTL. The
+book testbench samples the engine's cover points around every event it sends:
+the reference model is asked before the event what it will meet (the order a
+cancel names and its age, the directory sets of an add, the deferred cancels
+that fall due, the resting orders of a mass cancel) and its reports are read
+after it. The top-level testbench samples what crosses its ports (reports,
+egress handshakes) and the lane states of the model. The uncross rule is seen
+only in the scan unit testbench, whose model computes it. ``make coverage``
+builds every testbench in Verilator with ``--coverage-user`` and
+``dv/coverage_bins.py`` prints every bin of the merged data with its count. It
+fails on a bin never hit that the table of excluded bins below does not name,
+on a cover point of the table below that the data lacks, on a cover point in
+the data that the table lacks and on a line of the data it cannot read. The
+script reads both tables from this section.
+
+Verilator ignores ``binsof``, so a cross holds every combination of its
+points, and the impossible ones are excluded below. The simulator compiles
+the same covergroups in ``make test`` but does not report them. The last
+column names a set of tests that together hit every bin of the point, found
+from each test's own coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 12 28
+
+   * - cover point
+     - bins
+     - sampled in
+     - tests that hit every bin
+   * - ``report_reason_cg``
+     - every lane reject reason (1 to 10), engine reject reason (16 to 30)
+       and cancel reason (48 to 56), seen at the report port
+     - top
+     - ``top_purge_mid``, ``top_mass_mixed``, ``top_lane_down``,
+       ``top_stp_modes``, ``top_cancel_pending``, ``top_directory_full``,
+       ``top_wheel_full``, ``top_store_full``
+   * - ``egress_stall_cg``
+     - the report stream and the market-data stream each stalled (``tvalid``
+       high, ``tready`` low)
+     - top
+     - ``top_lane_down``
+   * - ``lane_cg``
+     - every lane × timeout, rejoin, TS_FUTURE and TS_REGRESSION reject. A
+       timeout is the model's lane death after lane health read dead, and a
+       rejoin its return to live on a later arrival.
+     - top
+     - ``top_cover_lanes``
+   * - ``message_state_cg``
+     - message (new limit, IOC, FOK and market, cancel, replace, mass cancel)
+       × trading state of its instrument
+     - book
+     - ``book_cover_points``
+   * - ``fill_outcome_cg``
+     - order type × outcome of a new order in continuous trading: no fill, one
+       fill, several fills in one level, fills across levels, FOK killed,
+       market remainder cancelled
+     - book
+     - ``book_cover_points``
+   * - ``cancel_outcome_cg``
+     - MRT mode of the instrument × outcome of a cancel: taken, rejected with
+       MRT, deferred, CANCEL_PENDING, WHEEL_FULL, and for a deferred cancel,
+       fired or too late (DEFER_LATE)
+     - book
+     - ``book_cover_points``, ``book_wheel_full``, ``book_defer``
+   * - ``cancel_age_cg``
+     - MRT mode × a cancel one ns before the dwell and at it, and a cancel of a
+       young and of an eligible order whose entry bucket lies before the last
+       wrap of the 16-bit level stamp
+     - book
+     - ``book_cover_points``, ``book_wrap``
+   * - ``deferral_cg``
+     - a deferred cancel that fires, fires after a partial fill, finds its
+       order filled, or finds it cancelled, purged or disconnected
+     - book
+     - ``book_cover_points``
+   * - ``wheel_cg``
+     - wheel occupancy before an event (empty, one entry, several, all 4,096)
+       and the due buckets that one event fires (one, several)
+     - book
+     - ``book_defer``, ``book_wheel_full``
+   * - ``replace_cg``
+     - a replace that reduces in place, goes to the tail at the same price,
+       moves, or sets the quantity at or below the filled quantity
+     - book
+     - ``book_replace``
+   * - ``mass_level_cg``
+     - a level of the session's orders that a mass cancel meets, all eligible,
+       mixed or all young × level bitmap clear or set, under MRT
+     - book
+     - ``book_walks``
+   * - ``directory_cg``
+     - an add that finds both sets full and moves an entry, takes its lane's
+       overflow entry, or is rejected with DIRECTORY_FULL because that entry is
+       in use
+     - book
+     - ``book_dirfull``, ``book_relocate``
+   * - ``stp_cg``
+     - STP mode × aggressor (limit, IOC, FOK, market, crossing replace) ×
+       first resting order of its own account that it meets, eligible or
+       protected by MRT, in continuous trading
+     - book
+     - ``book_cover_points``
+   * - ``state_change_cg``
+     - every accepted STATE command, from state × to state × purge flag
+     - book
+     - ``book_cover_points``
+   * - ``uncross_status_cg``
+     - a STATE command into continuous that ends OK or BOOK_CROSSED
+     - book
+     - ``book_auction_dr5``
+   * - ``uncross_rule_cg``
+     - the rule that decided a crossed scan: volume, imbalance, reference
+       price, lower price
+     - scan unit
+     - ``auction_scan_rules``
+
+The level bitmap is not an output, so the monitor keeps its own view of it
+from the model: the entry time of the newest order that entered or was
+requeued on each level, and the first bucket distance that cannot hold an
+ineligible order under the live dwell, ``1 + ceil((dwell - 1) / 2^shift)``. It
+does not model the alias of the 16-bit stamp, which only sets bits in the
+design. The STP point walks the opposite side of the model's book in
+price-time order, taking the aggressor's quantity from orders of other
+accounts, and samples the first order of its own account that it reaches.
+
+One bin is not hit yet. A cancel in defer mode is rejected with MRT only
+when its due bucket would lie past the end of 64-bit time, and the reference
+model does not give that outcome yet, so no test sends such a cancel and
+``cancel_outcome_cg.mode_x_outcome.defer_x_mrt_reject`` fails the bin report.
+
+``book_cover_points`` and ``top_cover_lanes`` were written for bins that no
+other test hit: every message kind in every state, every state transition with
+and without purge, each fill outcome of each order type, the replace kinds,
+deferred cancels that meet a commit of MRT off and reject mode, dwell edges,
+mass cancel levels and STP of every aggressor kind against eligible and
+protected orders, and timeouts, rejoins and timestamp rejects on every lane.
+
+Excluded bins
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - bin
+     - reason
+   * - ``report_reason_cg.lane_reject.late``
+     - the reference model does not model a late message of a dead lane, so
+       no top-level test sends one. The sequencer tests check LATE at unit
+       level (``seq_*``, see Areas).
+   * - ``fill_outcome_cg.type_x_outcome.limit_x_fok_killed``
+     - only a FOK order is killed
+   * - ``fill_outcome_cg.type_x_outcome.ioc_x_fok_killed``
+     - only a FOK order is killed
+   * - ``fill_outcome_cg.type_x_outcome.market_x_fok_killed``
+     - only a FOK order is killed
+   * - ``fill_outcome_cg.type_x_outcome.limit_x_market_remainder``
+     - only a market order has its remainder cancelled with MARKET_REMAIN
+   * - ``fill_outcome_cg.type_x_outcome.ioc_x_market_remainder``
+     - only a market order has its remainder cancelled with MARKET_REMAIN
+   * - ``fill_outcome_cg.type_x_outcome.fok_x_market_remainder``
+     - only a market order has its remainder cancelled with MARKET_REMAIN
+   * - ``fill_outcome_cg.type_x_outcome.fok_x_no_fill``
+     - a FOK that takes nothing is killed, which is its own bin
+   * - ``cancel_outcome_cg.mode_x_outcome.off_x_mrt_reject``
+     - with MRT off every order is eligible
+   * - ``cancel_outcome_cg.mode_x_outcome.off_x_deferred``
+     - with MRT off every order is eligible
+   * - ``cancel_outcome_cg.mode_x_outcome.off_x_wheel_full``
+     - with MRT off no cancel asks for a wheel entry
+   * - ``cancel_outcome_cg.mode_x_outcome.reject_x_deferred``
+     - reject mode never defers
+   * - ``cancel_outcome_cg.mode_x_outcome.reject_x_wheel_full``
+     - reject mode never asks for a wheel entry
+   * - ``mass_level_cg.mix_x_bitmap.mixed_x_clear``
+     - a young order sets a bit below the first clear distance when it
+       enters, and the bitmap keeps every entry, so a level with a young
+       order never reads clear
+   * - ``mass_level_cg.mix_x_bitmap.all_young_x_clear``
+     - a young order sets a bit below the first clear distance when it
+       enters, so a level of young orders never reads clear
 
 Planned
 =======
