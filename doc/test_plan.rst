@@ -525,7 +525,8 @@ from each test's own coverage data.
      - top
      - ``top_purge_mid``, ``top_mass_mixed``, ``top_lane_down``,
        ``top_stp_modes``, ``top_cancel_pending``, ``top_directory_full``,
-       ``top_wheel_full``, ``top_store_full``
+       and ``top_wheel_full`` and ``top_store_full``, whose own checks
+       require WHEEL_FULL and STORE_FULL
    * - ``egress_stall_cg``
      - the report stream and the market-data stream each stalled (``tvalid``
        high, ``tready`` low)
