@@ -3,6 +3,7 @@
 -f dv/formal/book_sva.f
 dv/model/amp_ref_model.sv
 dv/book/amp_book_if.sv
+dv/book/amp_book_cover.sv
 dv/book/amp_book_pkg.sv
 dv/book/amp_book_core_pkg.sv
 dv/book/amp_book_tb.sv

@@ -279,3 +279,7 @@ TESTS += book_mrt_end_full
 book_mrt_end_full_TOP  := amp_book_tb
 book_mrt_end_full_F    := dv/book/book_tb.f
 book_mrt_end_full_ARGS := +seed=48 +test=mrt_end_full
+TESTS += book_cover_points
+book_cover_points_TOP  := amp_book_tb
+book_cover_points_F    := dv/book/book_tb.f
+book_cover_points_ARGS := +seed=1 +test=cover_points

@@ -364,3 +364,7 @@ TESTS += top_mrt_end
 top_mrt_end_TOP  := amp_top_tb
 top_mrt_end_F    := dv/top/top_tb.f
 top_mrt_end_ARGS := +seed=1 +test=mrt_end +tod_start=18446744073709350592
+TESTS += top_cover_lanes
+top_cover_lanes_TOP  := amp_top_tb
+top_cover_lanes_F    := dv/top/top_tb.f
+top_cover_lanes_ARGS := +seed=1 +test=cover_lanes
