@@ -48,7 +48,7 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-.PHONY: all ci lint test elab model formal coverage mutants synth equiv gls pnr tools clean
+.PHONY: all ci lint test elab model formal coverage mutants synth equiv gls pnr pnr-report tools clean
 
 all: ci
 
@@ -260,7 +260,11 @@ PNR_TARGET ?= finish
 pnr: check-flow-home
 	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(PNR_DIR)/synth)
 	@mkdir -p $(PNR_DIR)/flow
-	$(call pnr_command,$(CURDIR)/$(PNR_CONFIG),$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/flow,$(PNR_TARGET))
+	$(call pnr_command,$(abspath $(PNR_CONFIG)),$(abspath $(PNR_DIR)/synth/$(TOP).v),$(abspath $(PNR_DIR)/flow),$(PNR_TARGET))
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@python3 syn/pnr_report.py $(PNR_DIR)/flow
 
 .PHONY: check-flow-home
 check-flow-home:
