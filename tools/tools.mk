@@ -81,8 +81,11 @@ space := $(empty) $(empty)
 # ROUTER
 # $(call pnr_command,DESIGN_CONFIG,NETLIST,WORK_DIR,TARGET)
 # The stock flow runs with the router in place of OpenROAD and takes the netlist of synthesis.
+# The flow's make runs with -j1. Some of its files (2_1_floorplan.sdc) have no rule of their
+# own and appear only beside a stage's database, so a parallel make asks for them too early.
+# The router takes NUM_CORES instead.
 ROUTER = $(shell command -v laypnr)
-pnr_command = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+pnr_command = $(MAKE) -j1 -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
   OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(JOBS) $(4)
 
 # TOOL CHECK
