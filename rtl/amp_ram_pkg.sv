@@ -3,7 +3,10 @@ package amp_ram_pkg;
 
   localparam int unsigned FlopBitsMax = 4096;  // larger arrays go to macros
   localparam int unsigned RegfileTilesMax = 16;  // larger 1R1W arrays use two single-port copies
-  localparam int unsigned HaloNm = 2000;  // placement halo on each side of a macro
+  // The layout keeps 10 um halos round the macros, but a margin that wide here would tile the
+  // order record of the layout build in 256x256 macros, with 525 pins on one edge each, in place
+  // of six 2048x39 tiles.
+  localparam int unsigned HaloNm = 2000;  // margin round each tile when shapes are compared
 
   typedef struct packed {
     int unsigned depth;
@@ -13,7 +16,9 @@ package amp_ram_pkg;
   } ram_shape_t;
 
   localparam int unsigned SinglePortShapes = 9;
-  localparam int unsigned RegfileShapes = 3;
+  // The 128x64 register file is left out. Its M4 supply rails start 24 nm from its pin column,
+  // so the router can reach most of its pins only with a spacing fault.
+  localparam int unsigned RegfileShapes = 2;
 
   // MACRO SHAPES
   function automatic ram_shape_t single_port_shape(int unsigned index);
@@ -33,8 +38,7 @@ package amp_ram_pkg;
   function automatic ram_shape_t regfile_shape(int unsigned index);
     case (index)
       0: return '{depth: 32, width: 46, size_x_nm: 6080, size_y_nm: 16800};
-      1: return '{depth: 64, width: 64, size_x_nm: 8360, size_y_nm: 28000};
-      default: return '{depth: 128, width: 64, size_x_nm: 8360, size_y_nm: 33600};
+      default: return '{depth: 64, width: 64, size_x_nm: 8360, size_y_nm: 28000};
     endcase
   endfunction
 
