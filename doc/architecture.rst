@@ -303,3 +303,42 @@ the match core. The match core keeps the timestamp of the last message event
 it accepted, and the uncross judges MRT at that time. A reset clears the
 uncross and the hand-off in instrument control, and the command is lost with
 every other event in flight.
+
+Layout
+======
+
+We place and route the layout build (4 instruments, 2,048 orders) on ASAP7
+with ``make pnr``, which runs the stock flow on the netlist of synthesis with
+the settings of ``syn/config.mk``. Its RAMs take 262 macros. Every macro has
+its signal pins on M4 along one long edge. The figures below come from
+``make pnr``.
+
+================== ======= ================ ====================
+macro              count   size (µm)        signal pins
+================== ======= ================ ====================
+fakeram7_2048x39   40      20.33 × 166.60   92
+fakeram7_256x32    48      8.36 × 42.00     75
+fakeram7_128x64    2       16.72 × 21.60    138
+fakeregfile_64x64  172     8.36 × 28.00     208
+================== ======= ================ ====================
+
+* The core is square at 30 % utilization, so that the macros keep wide
+  channels, and cells are placed at a density of 0.55.
+* The flow's macro placer keeps the platform's 10 µm halo. It sets macros
+  back to back and turns them so that every pin edge faces a channel of at
+  least 10 µm or the open core. With a 2 µm halo, 134 pin edges faced the
+  back of another macro 2 µm away, and global routing began with 117,853
+  tracks of overflow among the register files.
+* The power grid is the platform's own. M1 and M2 rails follow the rows, M5
+  and M6 straps at a 5.4 µm pitch cross the whole core, and V4 vias join the
+  M5 straps to the M4 supply rails inside every macro. Rows stop 2 µm short
+  of a macro.
+* The RAM wrappers never choose the 128x64 register file. Its M4 supply
+  rails start 24 nm from its pin column, where wide metal needs 72 nm, so 131
+  of its 210 pins cannot be reached without a spacing fault. In the last run
+  that used it, 4,602 of the 4,712 violations left by the router lay at these
+  pins, and the 498 shorts from their pins to the supply rails stopped the
+  extraction. The 64x64 register file keeps its rails 72 nm clear.
+* The RAM wrappers compare tile shapes with a 2 µm margin rather than the
+  10 µm halo. With 10 µm the order record would be tiled in eight 256x256
+  macros with 525 pins each, in place of six 2048x39 macros.
