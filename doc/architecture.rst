@@ -327,8 +327,9 @@ fakeregfile_64x64  172     8.36 × 28.00     208
 * The flow's macro placer keeps the platform's 10 µm halo. It sets macros
   back to back and turns them so that every pin edge faces a channel of at
   least 10 µm or the open core. With a 2 µm halo, 134 pin edges faced the
-  back of another macro 2 µm away, and global routing began with 117,853
-  tracks of overflow among the register files.
+  back of another macro 2 µm away, the placer warned that about 24 wires too
+  many had to pass between macros, and global routing ended with 839 tracks
+  of overflow, most of it among the register files.
 * The power grid is the platform's own. M1 and M2 rails follow the rows, M5
   and M6 straps at a 5.4 µm pitch cross the whole core, and V4 vias join the
   M5 straps to the M4 supply rails inside every macro. Rows stop 2 µm short
@@ -342,3 +343,25 @@ fakeregfile_64x64  172     8.36 × 28.00     208
 * The RAM wrappers compare tile shapes with a 2 µm margin rather than the
   10 µm halo. With 10 µm the order record would be tiled in eight 256x256
   macros with 525 pins each, in place of six 2048x39 macros.
+
+The layout closes. ``make pnr`` prints these figures through
+``syn/pnr_report.py``, which reads the flow's reports and fails if one of
+them or one of its sections is missing.
+
+=========================== ==========================================
+figure                      ``make pnr``
+=========================== ==========================================
+standard cells              563,927 (135,684 of them taps), no fillers
+macros                      262
+core area                   818,218 µm²
+utilization                 31.5 %
+setup, WC                   worst 220.1 ps, total 0 ps
+hold, WC                    worst 47.4 ps, total 0 ps
+setup, BC                   worst 1,065.5 ps, total 0 ps
+hold, BC                    worst 11.6 ps, total 0 ps
+router violations           0
+unrouted nets               0
+=========================== ==========================================
+
+Slacks are at 2.5 ns on the extracted parasitics of the routed design, with
+each corner timed on its own.

@@ -79,6 +79,7 @@ def main(argv):
             logs / "6_report.json",
             [
                 "finish__design__instance__count__stdcell",
+                "finish__design__instance__count__class:tap_cell",
                 "finish__design__instance__count__macros",
                 "finish__design__core__area",
                 "finish__design__instance__utilization",
@@ -90,7 +91,10 @@ def main(argv):
         print(f"pnr_report: {error}", file=sys.stderr)
         return 1
 
-    print(f"cells               {area['finish__design__instance__count__stdcell']}")
+    print(
+        f"cells               {area['finish__design__instance__count__stdcell']} "
+        f"(with {area['finish__design__instance__count__class:tap_cell']} taps, without fillers)"
+    )
     print(f"macros              {area['finish__design__instance__count__macros']}")
     print(f"core area           {area['finish__design__core__area']:.0f} um^2")
     print(f"utilization         {100 * area['finish__design__instance__utilization']:.1f} %")
