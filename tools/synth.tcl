@@ -86,6 +86,10 @@ report_results > $option(out)/results.txt
 report_cell_usage > $option(out)/cells.txt
 report_checks -path_count 20 > $option(out)/timing.txt
 
+# SUMMARY
+# worst_slack is timed with ideal clocks and wires by fan-out alone, before layout buffers the
+# high-fanout nets. The slack by the estimate of the layout is in the note FLOW-040 at the end of
+# the run, and synth_command adds it from the run record.
 set cells [get_cells *]
 set macros 0
 foreach cell $cells {
@@ -93,10 +97,17 @@ foreach cell $cells {
     incr macros
   }
 }
+set channel [open $option(out)/results.txt r]
+set results [read $channel]
+close $channel
+if {![regexp -line {^registers\s+(\d+)} $results -> registers]} {
+  error "synth.tcl: no register count in results.txt"
+}
 set slack [worst_slack -max]
 set summary [open $option(out)/summary.txt w]
 puts $summary "cells [llength $cells]"
+puts $summary "registers $registers"
 puts $summary "macros $macros"
-puts $summary "worst_slack_ps $slack"
+puts $summary "ideal_slack_ps $slack"
 close $summary
-puts "cells [llength $cells], macros $macros, worst slack $slack ps"
+puts "cells [llength $cells], registers $registers, macros $macros, worst slack with ideal wires $slack ps"

@@ -36,42 +36,43 @@ elab_command = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) --e
 
 # SYNTHESIS
 # $(call synth_command,TOP,FILE_LIST,SDC,OUT_DIR)
-# Cell libraries go first, since the first library sets the units, and the macros last.
-synth_command = gatesyn tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) threads=$(JOBS) \
-  reset=rst_n 'dont_use=$(ASAP7_DONT_USE)' 'libs=$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)'
+# Cell libraries go first, since the first library sets the units, and the macros last. The run
+# record holds the text of FLOW-040, whose slack by the estimate of the layout is added to
+# summary.txt beside the slack with ideal wires of synth.tcl.
+define synth_command
+mkdir -p $(4)
+gatesyn --run-record $(4)/record.json tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) \
+  threads=$(JOBS) reset=rst_n 'dont_use=$(ASAP7_DONT_USE)' 'libs=$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)'
+@native=$$(grep '^ *"native":' $(4)/record.json); \
+slack=$$(echo "$$native" | sed -n -e 's/.* is met with \([0-9.]*\) ps to spare.*/\1/p' \
+  -e 's/.* is missed by \([0-9.]*\) ps.*/-\1/p'); \
+if [ -z "$$slack" ]; then echo "synthesis: no slack in the note FLOW-040: $$native"; exit 1; fi; \
+echo "estimate_slack_ps $$slack" >> $(4)/summary.txt
+endef
 
 # EQUIVALENCE
-# $(call equiv_command,TOP,FILE_LIST,SYNTH_DIR,WORK_DIR)
-# The checker refuses inputs in its own folder, so they are copied one folder below it. Only
-# exit status 0 is a proof; 2 means no answer and fails like a difference. The control rule is
-# off because eqcheck 0.14 finds no partner for the reset synchronizer's output flop, which
-# drives the clears, and gives no answer; pulses on clocks and resets then go unchecked.
+# $(call equiv_command,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR)
+# The checker refuses inputs in its own folder, so equiv_job.py lays them out one folder below
+# it, with physical-only cells of a routed netlist dropped. Macros that synthesis removed because
+# nothing reads them are cut from the reference with their outputs left at x, which golden_x: free
+# makes the netlist agree with whatever they hold, and the stages that still hold them are left
+# out of the hint ladder. Only exit status 0 is a proof; 2 means no answer and fails like a
+# difference. The control rule is off because eqcheck 0.14 finds no partner for the reset
+# synchronizer's output flop, which drives the clears, and gives no answer; pulses on clocks and
+# resets then go unchecked.
 EQUIV_WALL_S ?= 3600
 EQUIV_CONTROL_RULE ?= off
+EQUIV_CLOCKS ?= clk
+ASAP7_PHYSICAL_CELLS = TAPCELL_* FILLER* DECAP*
 define equiv_command
-rm -rf $(4) && mkdir -p $(4)/in
-cp $(3)/$(1).v $(4)/in/net.v
-cp -r $(3)/stages $(4)/in/stages
-gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(4)/in/ref.v \
-  --findings $(4)/in/ref.findings -f $(2)
-printf '%s\n' \
-  "input_paths:" \
-  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-  "  - ['in/net.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$(1)'" \
-  "verilog_design2_top: '$(1)'" \
-  "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),'$(lib)')))]" \
-  "mode: replace" \
-  "control_rule: $(EQUIV_CONTROL_RULE)" \
-  "golden_x: free" \
-  "coarse_cells: true" \
-  "clock: ['clk']" \
-  "hints: ['in/stages']" \
-  "threads: $(JOBS)" \
-  "budget_wall_s: $(EQUIV_WALL_S)" \
-  "report_json: report.json" \
-  > $(4)/job.yaml
-cd $(4) && eqcheck --config job.yaml
+rm -rf $(5) && mkdir -p $(5)/in
+gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(5)/in/ref.v \
+  --findings $(5)/in/ref.findings -f $(2)
+python3 tools/equiv_job.py --work $(5) --ref $(5)/in/ref.v --netlist $(3) --top $(1) \
+  --lib $(ASAP7_SLOW_LIBS) --macro-lib $(ASAP7_MACRO_LIBS) --hints $(4) \
+  --drop-cells $(foreach cell,$(ASAP7_PHYSICAL_CELLS),'$(cell)') --clock $(EQUIV_CLOCKS) \
+  --control-rule $(EQUIV_CONTROL_RULE) --threads $(JOBS) --wall $(EQUIV_WALL_S)
+cd $(5) && eqcheck --config job.yaml
 endef
 
 comma := ,

@@ -1,0 +1,217 @@
+#!/usr/bin/env python3
+import argparse
+import fnmatch
+import gzip
+import os
+import re
+import shutil
+import sys
+
+# A cell instance in a flat netlist: cell type, instance name, the text of its connections.
+INSTANCE = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_$]*)\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$\[\].]*)\s*\((.*?)\);",
+                      re.S | re.M)
+CONNECTION = re.compile(r"\.([A-Za-z_][A-Za-z0-9_]*)\s*\(\s*(.*?)\s*\)\s*(?:,|$)", re.S)
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(description="Lay out one eqcheck job and its inputs.")
+    parser.add_argument("--work", required=True, help="work folder of the checker")
+    parser.add_argument("--ref", required=True, help="reference written by gatesyn ref")
+    parser.add_argument("--netlist", required=True, help="netlist to prove")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--lib", nargs="+", default=[], help="cell libraries")
+    parser.add_argument("--macro-lib", nargs="*", default=[], help="macro libraries, compared at their pins")
+    parser.add_argument("--clock", nargs="+", default=["clk"])
+    parser.add_argument("--hints", nargs="*", default=[], help="stage folders of synthesis")
+    parser.add_argument("--drop-cells", nargs="*", default=[],
+                        help="patterns of physical-only cells, dropped where they have no connection")
+    parser.add_argument("--control-rule", default="off")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--wall", type=int, default=3600)
+    return parser.parse_args()
+
+
+def liberty_outputs(paths):
+    """Output pins and buses of each cell of the macro libraries."""
+    outputs = {}
+    for path in paths:
+        with open(path) as handle:
+            text = handle.read()
+        for cell in re.finditer(r"\bcell\s*\(\s*\"?(\w+)\"?\s*\)", text):
+            end = text.find("\ncell", cell.end())
+            body = text[cell.end():end if end > 0 else len(text)]
+            pins = set()
+            for pin in re.finditer(r"\b(?:pin|bus)\s*\(\s*\"?(\w+)\"?\s*\)\s*\{([^{}]*)", body):
+                if re.search(r"direction\s*:\s*\"?output", pin.group(2)):
+                    pins.add(pin.group(1))
+            outputs[cell.group(1)] = pins
+    return outputs
+
+
+def drop_physical(text, patterns):
+    """Remove instances of physical-only cells. One with a connection stops the run."""
+    dropped = {}
+
+    def replace(match):
+        cell, name, body = match.groups()
+        if not any(fnmatch.fnmatchcase(cell, pattern) for pattern in patterns):
+            return match.group(0)
+        if body.strip():
+            sys.exit(f"equiv_job: {name} of physical-only cell {cell} has connections: {body.strip()[:80]}")
+        dropped[cell] = dropped.get(cell, 0) + 1
+        return ""
+
+    return INSTANCE.sub(replace, text), dropped
+
+
+def instance_names(text, cells):
+    return {match.group(2) for match in INSTANCE.finditer(text) if match.group(1) in cells}
+
+
+def net_width(text, net):
+    """Width of a net, a bit or a part of a bus, by its declaration."""
+    select = re.fullmatch(r"(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*(?:\[(\d+)(?::(\d+))?\])?", net)
+    if not select:
+        sys.exit(f"equiv_job: cannot size the connection {net}")
+    name, high, low = select.groups()
+    if high is not None:
+        return abs(int(high) - int(low)) + 1 if low is not None else 1
+    declaration = re.search(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s+)?" + re.escape(name) + r"\s*;", text, re.M)
+    if not declaration:
+        sys.exit(f"equiv_job: no declaration of {name}")
+    if declaration.group(1) is None:
+        return 1
+    return abs(int(declaration.group(1)) - int(declaration.group(2))) + 1
+
+
+def cut_unpaired_boxes(text, outputs, keep):
+    """Take the macros that the netlist lacks out of the reference and leave their outputs at x.
+
+    Under golden_x: free the netlist then has to agree whatever those outputs hold, so a pass shows
+    that their read data reaches no output and no other macro.
+    """
+    cut = []
+
+    def replace(match):
+        cell, name, body = match.groups()
+        if cell not in outputs or name in keep:
+            return match.group(0)
+        cut.append(name)
+        ties = []
+        for pin, net in CONNECTION.findall(body):
+            if pin in outputs[cell] and net:
+                ties.append(f"  assign {net} = {net_width(text, net)}'b{'x' * net_width(text, net)};")
+        return "\n".join(ties)
+
+    return INSTANCE.sub(replace, text), cut
+
+
+def read_text(path):
+    with open(path, "rb") as handle:
+        data = handle.read()
+    if data[:2] == b"\x1f\x8b":
+        data = gzip.decompress(data)
+    return data.decode()
+
+
+def trim_ladder(folder, cut):
+    """Leave out the first stages of the ladder, up to the last one that still holds a cut macro.
+
+    Such a stage has a box that neither the trimmed reference nor the netlist has, and the checker
+    drops the whole ladder over it. The hints guide the search and are not believed, so the proof
+    stays sound with fewer stages.
+    """
+    ladder_path = os.path.join(folder, "ladder.txt")
+    if not cut or not os.path.exists(ladder_path):
+        return []
+    with open(ladder_path) as handle:
+        lines = handle.readlines()
+    stages = [line.split("\t")[1] for line in lines if line.startswith("stage\t")]
+    names = [name.lstrip("\\") for name in cut]
+    last = -1
+    for index, line in enumerate(line for line in lines if line.startswith("stage\t")):
+        text = read_text(os.path.join(folder, line.split("\t")[2]))
+        if any(name in text for name in names):
+            last = index
+    left_out = stages[:last + 1]
+    kept = []
+    for line in lines:
+        if line.startswith("stage\t") and line.split("\t")[1] in left_out:
+            continue
+        kept.append(line)
+    with open(ladder_path, "w") as handle:
+        handle.writelines(kept)
+    return left_out
+
+
+def quoted_list(items):
+    return "[" + ", ".join(f"'{item}'" for item in items) + "]"
+
+
+def main():
+    args = parse_args()
+    work = os.path.realpath(args.work)
+    inputs = os.path.join(work, "in")
+    os.makedirs(inputs, exist_ok=True)
+
+    with open(args.netlist) as handle:
+        netlist = handle.read()
+    netlist, dropped = drop_physical(netlist, args.drop_cells)
+    with open(os.path.join(inputs, "net.v"), "w") as handle:
+        handle.write(netlist)
+    for cell, count in sorted(dropped.items()):
+        print(f"equiv_job: dropped {count} instances of {cell}")
+
+    outputs = liberty_outputs(args.macro_lib)
+    with open(args.ref) as handle:
+        reference = handle.read()
+    reference, cut = cut_unpaired_boxes(reference, outputs, instance_names(netlist, outputs))
+    ref_path = os.path.join(inputs, "ref.v")
+    if os.path.realpath(args.ref) != ref_path or cut:
+        with open(ref_path, "w") as handle:
+            handle.write(reference)
+    with open(os.path.join(inputs, "unpaired_boxes.txt"), "w") as handle:
+        handle.writelines(name + "\n" for name in cut)
+    for name in cut:
+        print(f"equiv_job: macro absent from the netlist, its outputs left at x: {name}")
+
+    boxes = args.ref + ".boxes"
+    if os.path.exists(boxes) and os.path.realpath(boxes) != ref_path + ".boxes":
+        shutil.copy(boxes, ref_path + ".boxes")
+    hints = []
+    for index, folder in enumerate(args.hints):
+        target = os.path.join(inputs, "stages" if index == 0 else f"stages{index}")
+        if os.path.realpath(folder) != target:
+            shutil.rmtree(target, ignore_errors=True)
+            shutil.copytree(folder, target)
+        left_out = trim_ladder(target, cut)
+        if left_out:
+            print(f"equiv_job: stages left out of the ladder in {os.path.relpath(target, work)}: {' '.join(left_out)}")
+        hints.append(os.path.relpath(target, work))
+
+    lines = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: '{args.top}'",
+        f"verilog_design2_top: '{args.top}'",
+        f"liberty_files: {quoted_list(args.lib + args.macro_lib)}",
+        "mode: replace",
+        f"control_rule: {args.control_rule}",
+        "golden_x: free",
+        "coarse_cells: true",
+        f"clock: {quoted_list(args.clock)}",
+    ]
+    if hints:
+        lines.append(f"hints: {quoted_list(hints)}")
+    lines += [
+        f"threads: {args.threads}",
+        f"budget_wall_s: {args.wall}",
+        "report_json: report.json",
+    ]
+    with open(os.path.join(work, "job.yaml"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
