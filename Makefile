@@ -48,7 +48,7 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-.PHONY: all ci lint test elab model formal coverage mutants synth equiv gls pnr tools clean
+.PHONY: all ci lint test elab model formal coverage mutants synth equiv equiv-pnr equiv-pnr-synth gls pnr tools clean
 
 all: ci
 
@@ -227,8 +227,23 @@ synth: check-flow-home
 	$(call synth_command,$(TOP),$(FULL_LIST),$(SYNTH_SDC),$(SYNTH_DIR))
 	@cat $(SYNTH_DIR)/summary.txt
 
+# EQUIVALENCE
+# make equiv proves the full-size netlist of make synth against the RTL. make equiv-pnr proves the
+# routed netlist of the reduced build, which the flow of make pnr leaves in PNR_FLOW_DIR, and
+# make equiv-pnr-synth the synthesized netlist that the flow starts from. The stages of that
+# synthesis guide both.
+PNR_SYNTH_DIR ?= $(PNR_DIR)/synth
+PNR_FLOW_DIR ?= $(PNR_DIR)/flow
+PNR_ROUTED ?= $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base/6_final.v
+
 equiv: check-flow-home
-	$(call equiv_command,$(TOP),$(FULL_LIST),$(SYNTH_DIR),$(EQUIV_DIR))
+	$(call equiv_command,$(TOP),$(FULL_LIST),$(SYNTH_DIR)/$(TOP).v,$(SYNTH_DIR)/stages,$(EQUIV_DIR)/full)
+
+equiv-pnr-synth: check-flow-home
+	$(call equiv_command,$(TOP),$(PNR_LIST),$(PNR_SYNTH_DIR)/$(TOP).v,$(PNR_SYNTH_DIR)/stages,$(EQUIV_DIR)/pnr-synth)
+
+equiv-pnr: check-flow-home
+	$(call equiv_command,$(TOP),$(PNR_LIST),$(PNR_ROUTED),$(PNR_SYNTH_DIR)/stages,$(EQUIV_DIR)/pnr)
 
 # GATE-LEVEL SIMULATION
 # The engine is synthesized at proof size, where its RAMs are flops, and the netlist takes the
