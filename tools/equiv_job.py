@@ -32,18 +32,27 @@ def parse_args():
 
 
 def liberty_outputs(paths):
-    """Output pins and buses of each cell of the macro libraries."""
+    """Output pins and buses of each cell of the macro libraries, with their widths."""
     outputs = {}
     for path in paths:
         with open(path) as handle:
             text = handle.read()
+        widths = {match.group(1): int(match.group(2)) for match in
+                  re.finditer(r"\btype\s*\(\s*\"?(\w+)\"?\s*\)\s*\{[^{}]*?bit_width\s*:\s*(\d+)", text)}
         for cell in re.finditer(r"\bcell\s*\(\s*\"?(\w+)\"?\s*\)", text):
             end = text.find("\ncell", cell.end())
             body = text[cell.end():end if end > 0 else len(text)]
-            pins = set()
-            for pin in re.finditer(r"\b(?:pin|bus)\s*\(\s*\"?(\w+)\"?\s*\)\s*\{([^{}]*)", body):
-                if re.search(r"direction\s*:\s*\"?output", pin.group(2)):
-                    pins.add(pin.group(1))
+            pins = {}
+            for pin in re.finditer(r"\b(pin|bus)\s*\(\s*\"?(\w+)\"?\s*\)\s*\{([^{}]*)", body):
+                if not re.search(r"direction\s*:\s*\"?output", pin.group(3)):
+                    continue
+                bus_type = re.search(r"bus_type\s*:\s*\"?(\w+)", pin.group(3))
+                if pin.group(1) == "pin":
+                    pins[pin.group(2)] = 1
+                elif bus_type and bus_type.group(1) in widths:
+                    pins[pin.group(2)] = widths[bus_type.group(1)]
+                else:
+                    sys.exit(f"equiv_job: no width for bus {pin.group(2)} of {cell.group(1)} in {path}")
             outputs[cell.group(1)] = pins
     return outputs
 
@@ -68,42 +77,33 @@ def instance_names(text, cells):
     return {match.group(2) for match in INSTANCE.finditer(text) if match.group(1) in cells}
 
 
-def net_width(text, net):
-    """Width of a net, a bit or a part of a bus, by its declaration."""
-    select = re.fullmatch(r"(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*(?:\[(\d+)(?::(\d+))?\])?", net)
-    if not select:
-        sys.exit(f"equiv_job: cannot size the connection {net}")
-    name, high, low = select.groups()
-    if high is not None:
-        return abs(int(high) - int(low)) + 1 if low is not None else 1
-    declaration = re.search(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s+)?" + re.escape(name) + r"\s*;", text, re.M)
-    if not declaration:
-        sys.exit(f"equiv_job: no declaration of {name}")
-    if declaration.group(1) is None:
-        return 1
-    return abs(int(declaration.group(1)) - int(declaration.group(2))) + 1
-
-
-def cut_unpaired_boxes(text, outputs, keep):
-    """Take the macros that the netlist lacks out of the reference and leave their outputs at x.
-
-    Under golden_x: free the netlist then has to agree whatever those outputs hold, so a pass shows
-    that their read data reaches no output and no other macro.
-    """
+def cut_boxes(text, outputs, chosen):
+    """Take the chosen macros out of a flat design and leave their outputs at x."""
     cut = []
+    declarations = []
 
     def replace(match):
         cell, name, body = match.groups()
-        if cell not in outputs or name in keep:
+        if cell not in outputs or not chosen(name):
             return match.group(0)
         cut.append(name)
         ties = []
         for pin, net in CONNECTION.findall(body):
-            if pin in outputs[cell] and net:
-                ties.append(f"  assign {net} = {net_width(text, net)}'b{'x' * net_width(text, net)};")
+            if pin not in outputs[cell] or not net:
+                continue
+            width = outputs[cell][pin]
+            plain = re.fullmatch(r"\\\S+|[A-Za-z_][A-Za-z0-9_$]*", net)
+            declared = re.search(r"^\s*wire\s+(?:\[[^]]*\]\s+)?" + re.escape(net) + r"\s*;", text, re.M)
+            if plain and not declared:
+                declarations.append(f"  wire [{width - 1}:0] {net} ;\n")
+            ties.append(f"  assign {net} = {width}'b{'x' * width};")
         return "\n".join(ties)
 
-    return INSTANCE.sub(replace, text), cut
+    text = INSTANCE.sub(replace, text)
+    if declarations:
+        header = re.search(r"^\s*module\s[^;]*;\n", text, re.M)
+        text = text[:header.end()] + "".join(declarations) + text[header.end():]
+    return text, cut
 
 
 def read_text(path):
@@ -114,34 +114,41 @@ def read_text(path):
     return data.decode()
 
 
-def trim_ladder(folder, cut):
-    """Leave out the first stages of the ladder, up to the last one that still holds a cut macro.
+def trim_ladder(folder, cut, outputs):
+    """Cut the same macros out of the early stages, or leave such a stage out of the ladder.
 
-    Such a stage has a box that neither the trimmed reference nor the netlist has, and the checker
-    drops the whole ladder over it. The hints guide the search and are not believed, so the proof
-    stays sound with fewer stages.
+    A stage whose boxes differ from those of the reference makes the checker drop the whole
+    ladder. Up to the last stage that names a cut macro, each stage loses those macros as the
+    reference did, or is left out where it does not name them all by their flat names. The hints
+    guide the search and are not believed, so either keeps the proof sound.
     """
     ladder_path = os.path.join(folder, "ladder.txt")
     if not cut or not os.path.exists(ladder_path):
-        return []
+        return [], []
     with open(ladder_path) as handle:
         lines = handle.readlines()
-    stages = [line.split("\t")[1] for line in lines if line.startswith("stage\t")]
-    names = [name.lstrip("\\") for name in cut]
+    stages = [line.split("\t") for line in lines if line.startswith("stage\t")]
+    names = {name.lstrip("\\") for name in cut}
     last = -1
-    for index, line in enumerate(line for line in lines if line.startswith("stage\t")):
-        text = read_text(os.path.join(folder, line.split("\t")[2]))
-        if any(name in text for name in names):
+    texts = {}
+    for index, stage in enumerate(stages):
+        texts[stage[1]] = read_text(os.path.join(folder, stage[2]))
+        if any(name in texts[stage[1]] for name in names):
             last = index
-    left_out = stages[:last + 1]
-    kept = []
-    for line in lines:
-        if line.startswith("stage\t") and line.split("\t")[1] in left_out:
+    left_out = []
+    trimmed = []
+    for stage in stages[:last + 1]:
+        text, done = cut_boxes(texts[stage[1]], outputs, lambda name: name.lstrip("\\") in names)
+        if not done or any(name in text for name in names):
+            left_out.append(stage[1])
             continue
-        kept.append(line)
+        with open(os.path.join(folder, stage[2]), "w") as handle:
+            handle.write(text)
+        trimmed.append(stage[1])
     with open(ladder_path, "w") as handle:
-        handle.writelines(kept)
-    return left_out
+        handle.writelines(line for line in lines
+                          if not (line.startswith("stage\t") and line.split("\t")[1] in left_out))
+    return left_out, trimmed
 
 
 def quoted_list(items):
@@ -165,7 +172,10 @@ def main():
     outputs = liberty_outputs(args.macro_lib)
     with open(args.ref) as handle:
         reference = handle.read()
-    reference, cut = cut_unpaired_boxes(reference, outputs, instance_names(netlist, outputs))
+    # Synthesis drops a macro whose read data reaches nothing, but the checker pairs every box.
+    # Under golden_x: free the netlist has to agree whatever the read data of a cut macro holds.
+    paired = instance_names(netlist, outputs)
+    reference, cut = cut_boxes(reference, outputs, lambda name: name not in paired)
     ref_path = os.path.join(inputs, "ref.v")
     if os.path.realpath(args.ref) != ref_path or cut:
         with open(ref_path, "w") as handle:
@@ -184,9 +194,12 @@ def main():
         if os.path.realpath(folder) != target:
             shutil.rmtree(target, ignore_errors=True)
             shutil.copytree(folder, target)
-        left_out = trim_ladder(target, cut)
+        left_out, trimmed = trim_ladder(target, cut, outputs)
+        folder = os.path.relpath(target, work)
+        if trimmed:
+            print(f"equiv_job: macros cut from the stages in {folder}: {' '.join(trimmed)}")
         if left_out:
-            print(f"equiv_job: stages left out of the ladder in {os.path.relpath(target, work)}: {' '.join(left_out)}")
+            print(f"equiv_job: stages left out of the ladder in {folder}: {' '.join(left_out)}")
         hints.append(os.path.relpath(target, work))
 
     lines = [
