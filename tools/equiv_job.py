@@ -118,9 +118,10 @@ def trim_ladder(folder, cut, outputs):
     """Cut the same macros out of the early stages, or leave such a stage out of the ladder.
 
     A stage whose boxes differ from those of the reference makes the checker drop the whole
-    ladder. Up to the last stage that names a cut macro, each stage loses those macros as the
-    reference did, or is left out where it does not name them all by their flat names. The hints
-    guide the search and are not believed, so either keeps the proof sound.
+    ladder. Up to the last stage that names a cut macro, each plain stage loses those macros as
+    the reference did, and a packed stage, or one that does not name them all by their flat
+    names, is left out. The hints guide the search and are not believed, so either keeps the
+    proof sound.
     """
     ladder_path = os.path.join(folder, "ladder.txt")
     if not cut or not os.path.exists(ladder_path):
@@ -138,6 +139,10 @@ def trim_ladder(folder, cut, outputs):
     left_out = []
     trimmed = []
     for stage in stages[:last + 1]:
+        # A packed stage refers back to its own earlier text by offset, so it is never edited.
+        if texts[stage[1]].startswith("//short"):
+            left_out.append(stage[1])
+            continue
         text, done = cut_boxes(texts[stage[1]], outputs, lambda name: name.lstrip("\\") in names)
         if not done or any(name in text for name in names):
             left_out.append(stage[1])
