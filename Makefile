@@ -48,7 +48,7 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-.PHONY: all ci lint test elab model formal coverage mutants synth equiv equiv-pnr equiv-pnr-synth gls pnr tools clean
+.PHONY: all ci lint test elab model formal coverage mutants synth equiv equiv-pnr equiv-pnr-synth equiv-units gls pnr tools clean
 
 all: ci
 
@@ -244,6 +244,32 @@ equiv-pnr-synth: check-flow-home
 
 equiv-pnr: check-flow-home
 	$(call equiv_command,$(TOP),$(PNR_LIST),$(PNR_ROUTED),$(PNR_SYNTH_DIR)/stages,$(EQUIV_DIR)/pnr)
+
+# Each unit of the reduced build is synthesized on its own, with its default parameters, and its
+# netlist proved against its RTL. This is no proof of the netlist of make pnr, which is flat.
+EQUIV_UNITS ?= amp_csr amp_publisher amp_lane_checker amp_sequencer amp_instrument_ctrl \
+  amp_order_directory amp_order_store amp_price_ladder amp_match_core
+
+equiv-units: check-flow-home
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-unit-,$(EQUIV_UNITS)); \
+	for unit in $(EQUIV_UNITS); do \
+	  echo "$$unit: $$(cat $(EQUIV_DIR)/unit-$$unit/verdict 2>/dev/null || echo 'not run')"; \
+	done; \
+	! grep -L '^proved' $(foreach unit,$(EQUIV_UNITS),$(EQUIV_DIR)/unit-$(unit)/verdict) 2>&1 | grep -q .
+
+equiv-unit-%: check-flow-home
+	@rm -f $(EQUIV_DIR)/unit-$*/verdict $(EQUIV_DIR)/unit-$*/job/report.json
+	$(call synth_command,$*,$(PNR_LIST),$(SYNTH_SDC),$(EQUIV_DIR)/unit-$*/synth)
+	-@$(MAKE) --no-print-directory equiv-unit-job-$* > $(EQUIV_DIR)/unit-$*/equiv.log 2>&1
+	@code=$$(sed -n 's/.*"exit_code":\([0-9]*\).*/\1/p' $(EQUIV_DIR)/unit-$*/job/report.json 2>/dev/null | head -n 1); \
+	case "$$code" in \
+	  0) echo proved ;; 1) echo differed ;; 2) echo "no answer" ;; *) echo "failed to run" ;; \
+	esac > $(EQUIV_DIR)/unit-$*/verdict; \
+	echo "$*: $$(cat $(EQUIV_DIR)/unit-$*/verdict) (see $(EQUIV_DIR)/unit-$*/equiv.log)"; \
+	[ "$$code" = 0 ]
+
+equiv-unit-job-%:
+	$(call equiv_command,$*,$(PNR_LIST),$(EQUIV_DIR)/unit-$*/synth/$*.v,$(EQUIV_DIR)/unit-$*/synth/stages,$(EQUIV_DIR)/unit-$*/job)
 
 # GATE-LEVEL SIMULATION
 # The engine is synthesized at proof size, where its RAMs are flops, and the netlist takes the
