@@ -50,7 +50,7 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-.PHONY: all ci lint test elab model formal coverage mutants synth equiv gls pnr pnr-report tools clean
+.PHONY: all ci lint test elab model formal coverage mutants synth equiv equiv-pnr equiv-pnr-synth equiv-units gls pnr pnr-report tools clean
 
 all: ci
 
@@ -236,8 +236,49 @@ synth: check-flow-home
 	$(call synth_command,$(TOP),$(FULL_LIST),$(SYNTH_SDC),$(SYNTH_DIR))
 	@cat $(SYNTH_DIR)/summary.txt
 
+# EQUIVALENCE
+# make equiv proves the full-size netlist of make synth against the RTL. make equiv-pnr proves the
+# routed netlist of the reduced build, which the flow of make pnr leaves in PNR_FLOW_DIR, and
+# make equiv-pnr-synth the synthesized netlist that the flow starts from. The stages of that
+# synthesis guide both.
+PNR_SYNTH_DIR ?= $(PNR_DIR)/synth
+PNR_FLOW_DIR ?= $(PNR_DIR)/flow
+PNR_ROUTED ?= $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base/6_final.v
+
 equiv: check-flow-home
-	$(call equiv_command,$(TOP),$(FULL_LIST),$(SYNTH_DIR),$(EQUIV_DIR))
+	$(call equiv_command,$(TOP),$(FULL_LIST),$(SYNTH_DIR)/$(TOP).v,$(SYNTH_DIR)/stages,$(EQUIV_DIR)/full)
+
+equiv-pnr-synth: check-flow-home
+	$(call equiv_command,$(TOP),$(PNR_LIST),$(PNR_SYNTH_DIR)/$(TOP).v,$(PNR_SYNTH_DIR)/stages,$(EQUIV_DIR)/pnr-synth)
+
+equiv-pnr: check-flow-home
+	$(call equiv_command,$(TOP),$(PNR_LIST),$(PNR_ROUTED),$(PNR_SYNTH_DIR)/stages,$(EQUIV_DIR)/pnr)
+
+# Each unit of the reduced build is synthesized on its own, with its default parameters, and its
+# netlist proved against its RTL. This is no proof of the netlist of make pnr, which is flat.
+EQUIV_UNITS ?= amp_csr amp_publisher amp_lane_checker amp_sequencer amp_instrument_ctrl \
+  amp_order_directory amp_order_store amp_price_ladder amp_match_core
+
+equiv-units: check-flow-home
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-unit-,$(EQUIV_UNITS)); \
+	for unit in $(EQUIV_UNITS); do \
+	  echo "$$unit: $$(cat $(EQUIV_DIR)/unit-$$unit/verdict 2>/dev/null || echo 'not run')"; \
+	done; \
+	! grep -L '^proved' $(foreach unit,$(EQUIV_UNITS),$(EQUIV_DIR)/unit-$(unit)/verdict) 2>&1 | grep -q .
+
+equiv-unit-%: check-flow-home
+	@rm -f $(EQUIV_DIR)/unit-$*/verdict $(EQUIV_DIR)/unit-$*/job/report.json
+	$(call synth_command,$*,$(PNR_LIST),$(SYNTH_SDC),$(EQUIV_DIR)/unit-$*/synth)
+	-@$(MAKE) --no-print-directory equiv-unit-job-$* > $(EQUIV_DIR)/unit-$*/equiv.log 2>&1
+	@code=$$(sed -n 's/.*"exit_code":\([0-9]*\).*/\1/p' $(EQUIV_DIR)/unit-$*/job/report.json 2>/dev/null | head -n 1); \
+	case "$$code" in \
+	  0) echo proved ;; 1) echo differed ;; 2) echo "no answer" ;; *) echo "failed to run" ;; \
+	esac > $(EQUIV_DIR)/unit-$*/verdict; \
+	echo "$*: $$(cat $(EQUIV_DIR)/unit-$*/verdict) (see $(EQUIV_DIR)/unit-$*/equiv.log)"; \
+	[ "$$code" = 0 ]
+
+equiv-unit-job-%:
+	$(call equiv_command,$*,$(PNR_LIST),$(EQUIV_DIR)/unit-$*/synth/$*.v,$(EQUIV_DIR)/unit-$*/synth/stages,$(EQUIV_DIR)/unit-$*/job)
 
 # GATE-LEVEL SIMULATION
 # The engine is synthesized at proof size, where its RAMs are flops, and the netlist takes the
