@@ -26,6 +26,7 @@ def parse_args():
     parser.add_argument("--drop-cells", nargs="*", default=[],
                         help="patterns of physical-only cells, dropped where they have no connection")
     parser.add_argument("--control-rule", default="off")
+    parser.add_argument("--reset", nargs="*", default=[], help="reset inputs and their active values, as NAME=0")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--wall", type=int, default=3600)
     return parser.parse_args()
@@ -220,6 +221,8 @@ def main():
         "coarse_cells: true",
         f"clock: {quoted_list(args.clock)}",
     ]
+    if args.reset:
+        lines.append("reset: {" + ", ".join(word.replace("=", ": ") for word in args.reset) + "}")
     if hints:
         lines.append(f"hints: {quoted_list(hints)}")
     lines += [

@@ -59,10 +59,12 @@ endef
 # out of the hint ladder. Only exit status 0 is a proof; 2 means no answer and fails like a
 # difference. The control rule is off because eqcheck 0.14 finds no partner for the reset
 # synchronizer's output flop, which drives the clears, and gives no answer; pulses on clocks and
-# resets then go unchecked.
+# resets then go unchecked. The reset is named, since without it the checker found no relation
+# between the registers of a routed netlist and the reference.
 EQUIV_WALL_S ?= 3600
 EQUIV_CONTROL_RULE ?= off
 EQUIV_CLOCKS ?= clk
+EQUIV_RESET ?= rst_n=0
 ASAP7_PHYSICAL_CELLS = TAPCELL_* FILLER* DECAP*
 define equiv_command
 rm -rf $(5) && mkdir -p $(5)/in
@@ -71,7 +73,7 @@ gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(5)/in/ref.v 
 python3 tools/equiv_job.py --work $(5) --ref $(5)/in/ref.v --netlist $(3) --top $(1) \
   --lib $(ASAP7_SLOW_LIBS) --macro-lib $(ASAP7_MACRO_LIBS) --hints $(4) \
   --drop-cells $(foreach cell,$(ASAP7_PHYSICAL_CELLS),'$(cell)') --clock $(EQUIV_CLOCKS) \
-  --control-rule $(EQUIV_CONTROL_RULE) --threads $(JOBS) --wall $(EQUIV_WALL_S)
+  --reset $(EQUIV_RESET) --control-rule $(EQUIV_CONTROL_RULE) --threads $(JOBS) --wall $(EQUIV_WALL_S)
 cd $(5) && eqcheck --config job.yaml
 endef
 
