@@ -295,3 +295,43 @@ and worked from the requirements and the plan only.
        while the engine takes events.
      - ``seq_latency``
 
+
+Release review
+==============
+
+The code review before release 1.0 and the diagnosis of the layout found the
+faults below. Each is fixed in the design or its settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - A cancel deferred within 15 buckets of the end of 64-bit time wraps to
+       one of the first buckets and takes effect before its dwell.
+     - serious
+     - The cancel is not deferred when entry time plus dwell lies past the
+       start of the last bucket. A cancel is rejected with MRT and a mass
+       cancel leaves the order.
+     - ``book_mrt_end``, ``book_mrt_end_full``, ``top_mrt_end``, the
+       ``mrt_due`` proof
+   * - RR-2
+     - Three array reads (the slots of FIFOs of depth 9 and 3, and a one-row
+       tile array) can pass the end of the array, where synthesis may give any
+       value.
+     - minor
+     - The reads go through views padded with zeros to a power of two.
+     - ``make elab`` and synthesis with no such warning
+   * - RR-3
+     - The layout of the reduced build leaves 4,712 router violations, 4,602 of
+       them on the pins of the 128x64 register file, whose supply rails on the
+       pin layer sit 24 nm from its pin column.
+     - serious
+     - The RAM wrappers no longer choose that shape, and the macros keep the
+       platform's 10 µm halo.
+     - ``make pnr``
