@@ -935,9 +935,13 @@ task test_random_defer_long();
   rpt_bp_percent = 60;
   md_bp_mode = 2;
   md_bp_percent = 90;
+  // Market data leaves the stall mode here, because stall_max sets its stalls too. Stalls of
+  // thousands of cycles at its 10% rate leave it ready about 1% of the time, and the run then
+  // outlasts the drain limit and the watchdog.
   if ($value$plusargs("stall=%d", stall_max)) begin
     rpt_bp_mode = 2;
     rpt_bp_percent = 99;
+    md_bp_mode = 1;
   end
 
   fork
