@@ -52,3 +52,8 @@ TESTS += auction_exec_rate
 auction_exec_rate_TOP  := amp_auction_exec_tb
 auction_exec_rate_F    := dv/auction/exec_tb.f
 auction_exec_rate_ARGS := +seed=50 +test=rate
+
+TESTS += auction_exec_random_seed101
+auction_exec_random_seed101_TOP  := amp_auction_exec_tb
+auction_exec_random_seed101_F    := dv/auction/exec_tb.f
+auction_exec_random_seed101_ARGS := +seed=101 +test=random

@@ -259,3 +259,34 @@ TESTS += book_auction_time
 book_auction_time_TOP  := amp_book_tb
 book_auction_time_F    := dv/book/book_tb.f
 book_auction_time_ARGS := +seed=45 +test=auction_time
+
+# Seeds from the sweep of the random kinds, picked for their walks, deferrals and fills
+TESTS += book_random120
+book_random120_TOP  := amp_book_tb
+book_random120_F    := dv/book/book_tb.f
+book_random120_ARGS := +seed=120 +test=random
+
+TESTS += book_random_hot117
+book_random_hot117_TOP  := amp_book_tb
+book_random_hot117_F    := dv/book/book_tb.f
+book_random_hot117_ARGS := +seed=117 +test=random_hot
+
+TESTS += book_random_walks111
+book_random_walks111_TOP  := amp_book_tb
+book_random_walks111_F    := dv/book/book_tb.f
+book_random_walks111_ARGS := +seed=111 +test=random_walks
+
+TESTS += book_random_walks_fast104
+book_random_walks_fast104_TOP  := amp_book_tb
+book_random_walks_fast104_F    := dv/book/book_tb.f
+book_random_walks_fast104_ARGS := +seed=104 +test=random_walks_fast
+
+TESTS += book_pnr_random_hot117
+book_pnr_random_hot117_TOP  := amp_book_tb
+book_pnr_random_hot117_F    := dv/book/book_tb_pnr.f
+book_pnr_random_hot117_ARGS := +seed=117 +test=random_hot
+
+TESTS += book_core_random_mrt109
+book_core_random_mrt109_TOP  := amp_book_tb
+book_core_random_mrt109_F    := dv/book/book_tb.f
+book_core_random_mrt109_ARGS := +seed=109 +test=core_random +events=3000 +ready=70 +gap=0 +dwell=3

@@ -20,3 +20,8 @@ TESTS += seq_random_timeouts_seed2
 seq_random_timeouts_seed2_TOP  := amp_sequencer_tb
 seq_random_timeouts_seed2_F    := dv/seq/seq_tb.f
 seq_random_timeouts_seed2_ARGS := +seed=2 +test=random_timeouts
+
+TESTS += seq_random_timeouts_seed113
+seq_random_timeouts_seed113_TOP  := amp_sequencer_tb
+seq_random_timeouts_seed113_F    := dv/seq/seq_tb.f
+seq_random_timeouts_seed113_ARGS := +seed=113 +test=random_timeouts

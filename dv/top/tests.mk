@@ -349,3 +349,24 @@ TESTS += top_mass_walk_choice
 top_mass_walk_choice_TOP  := amp_top_tb
 top_mass_walk_choice_F    := dv/top/top_tb.f
 top_mass_walk_choice_ARGS := +seed=1 +test=mass_walk_choice
+
+# Seeds from the sweep of the random kinds, picked for their deferred cancels and uncrosses
+TESTS += top_random_defer_long_wrap_seed103
+top_random_defer_long_wrap_seed103_TOP  := amp_top_tb
+top_random_defer_long_wrap_seed103_F    := dv/top/top_tb.f
+top_random_defer_long_wrap_seed103_ARGS := +seed=103 +test=random_defer_long +tod_start=4294867296
+
+TESTS += top_random_defer_long_pnr_seed103
+top_random_defer_long_pnr_seed103_TOP  := amp_top_tb
+top_random_defer_long_pnr_seed103_F    := dv/top/top_tb_pnr.f
+top_random_defer_long_pnr_seed103_ARGS := +seed=103 +test=random_defer_long +frames=12000
+
+TESTS += top_auction_random_pnr_seed105
+top_auction_random_pnr_seed105_TOP  := amp_top_tb
+top_auction_random_pnr_seed105_F    := dv/top/top_tb_pnr.f
+top_auction_random_pnr_seed105_ARGS := +seed=105 +test=auction_random
+
+TESTS += top_random_defer_long_pnr_shift12
+top_random_defer_long_pnr_shift12_TOP  := amp_top_tb
+top_random_defer_long_pnr_shift12_F    := dv/top/top_tb_pnr.f
+top_random_defer_long_pnr_shift12_ARGS := +seed=209 +test=random_defer_long +frames=12000 +shift=12
