@@ -29,7 +29,7 @@ Areas
        regression and the future bound at and past its limit, line rate,
        backpressure isolation, reset in mid-frame, CRC vectors sealed by zlib
    * - sequencer
-     - ``seq_*`` (26)
+     - ``seq_*`` (27)
      - the (timestamp, rank) merge on random traffic, tie rotation, DR-1,
        DR-10, DR-11, both timeouts, rejoin and late rejects, time events,
        admin and lane-down order, release rate and latency, and one test per
@@ -57,7 +57,7 @@ Areas
        after reset and in the cycle a best-level clear rewrites the best price
        (``ladder_hazards``)
    * - match core and book
-     - ``book_*`` (79), ``core_*`` (5)
+     - ``book_*`` (85), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
@@ -96,7 +96,7 @@ Areas
        and scope against port models, the shorter-walk choice, empty walks,
        backpressure, reset mid-walk, and its cycle costs
    * - call auction
-     - ``auction_*`` (11)
+     - ``auction_*`` (12)
      - the uncross level against a brute-force scan over narrow and full-width
        crosses, every tie rule, the execution, STP in every mode with MRT and
        DR-5 against a queue model of both sides, backpressure, reset in
@@ -107,7 +107,7 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (75)
+     - ``top_*`` (79)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, the live instrument

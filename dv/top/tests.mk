@@ -368,3 +368,23 @@ TESTS += top_cover_lanes
 top_cover_lanes_TOP  := amp_top_tb
 top_cover_lanes_F    := dv/top/top_tb.f
 top_cover_lanes_ARGS := +seed=1 +test=cover_lanes
+# Seeds from the sweep of the random kinds, picked for their deferred cancels and uncrosses
+TESTS += top_random_defer_long_wrap_seed103
+top_random_defer_long_wrap_seed103_TOP  := amp_top_tb
+top_random_defer_long_wrap_seed103_F    := dv/top/top_tb.f
+top_random_defer_long_wrap_seed103_ARGS := +seed=103 +test=random_defer_long +tod_start=4294867296
+
+TESTS += top_random_defer_long_pnr_seed103
+top_random_defer_long_pnr_seed103_TOP  := amp_top_tb
+top_random_defer_long_pnr_seed103_F    := dv/top/top_tb_pnr.f
+top_random_defer_long_pnr_seed103_ARGS := +seed=103 +test=random_defer_long +frames=12000
+
+TESTS += top_auction_random_pnr_seed105
+top_auction_random_pnr_seed105_TOP  := amp_top_tb
+top_auction_random_pnr_seed105_F    := dv/top/top_tb_pnr.f
+top_auction_random_pnr_seed105_ARGS := +seed=105 +test=auction_random
+
+TESTS += top_random_defer_long_pnr_shift12
+top_random_defer_long_pnr_shift12_TOP  := amp_top_tb
+top_random_defer_long_pnr_shift12_F    := dv/top/top_tb_pnr.f
+top_random_defer_long_pnr_shift12_ARGS := +seed=209 +test=random_defer_long +frames=12000 +shift=12
