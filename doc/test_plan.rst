@@ -291,6 +291,25 @@ runs two-state, so there the checker cannot fail. We ran the netlist once with
 ``s_axil_bvalid`` left undriven and once with macro models whose reads return
 X, and the checker failed both runs.
 
+Random seeds
+============
+
+Each random test runs one fixed seed in ``make test``. Before release 1.0 we
+ran every random kind of the book, top, sequencer, lane, directory, ladder,
+wheel and auction testbenches again on new seeds, 568 runs in all, at full size
+and where a file list exists at layout size, and found no design fault. The
+runs that reached most (fills, purges, disconnects, deferred cancels fired
+across the 2^32 ns wrap, uncross fills at layout size, 4,096 ns buckets) are
+registered as tests with their seeds in the name (``book_random120``,
+``book_random_hot117``, ``book_random_walks111``,
+``book_random_walks_fast104``, ``book_pnr_random_hot117``,
+``book_core_random_mrt109``, ``top_random_defer_long_wrap_seed103``,
+``top_random_defer_long_pnr_seed103``, ``top_auction_random_pnr_seed105``,
+``top_random_defer_long_pnr_shift12``, ``seq_random_timeouts_seed113``,
+``auction_exec_random_seed101``). No random kind reaches WHEEL_FULL,
+STORE_FULL or DIRECTORY_FULL, and a lane death in ``random_defer_long`` rarely
+meets a waiting deferred cancel, so directed tests cover those cases.
+
 Proofs
 ======
 
