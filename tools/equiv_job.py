@@ -27,6 +27,7 @@ def parse_args():
                         help="patterns of physical-only cells, dropped where they have no connection")
     parser.add_argument("--control-rule", default="off")
     parser.add_argument("--reset", nargs="*", default=[], help="reset inputs and their active values, as NAME=0")
+    parser.add_argument("--reset-cycles", type=int, default=4, help="ticks for which the reset is held")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--wall", type=int, default=3600)
     return parser.parse_args()
@@ -223,6 +224,7 @@ def main():
     ]
     if args.reset:
         lines.append("reset: {" + ", ".join(word.replace("=", ": ") for word in args.reset) + "}")
+        lines.append(f"reset_cycles: {args.reset_cycles}")
     if hints:
         lines.append(f"hints: {quoted_list(hints)}")
     lines += [
