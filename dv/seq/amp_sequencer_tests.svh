@@ -766,6 +766,7 @@ task automatic run_test(string name);
     "reset":              test_reset();
     "random_timeouts":    test_random_timeouts();
     "idle":               test_idle();
+    "lane_enable":        test_lane_enable();
     default:              fail({"unknown test ", name});
   endcase
 endtask
@@ -784,5 +785,37 @@ task automatic test_idle();
   end
   if (events_of(EV_TIME) < 6) begin
     fail("idle: time events missing");
+  end
+endtask
+
+// a lane cleared in the lane-enable register is not live, and once set again it rejoins on its
+// next message, which is released
+task automatic test_lane_enable();
+  configure(64, 100);
+  cfg.lane_enable[0] = 1'b0;
+  for (int unsigned l = 1; l < NumLanes; l++) begin
+    keepalive[l] = 10;
+  end
+  repeat (20) @(posedge clk);
+  if (health[0].live) begin
+    fail("lane enable: a disabled lane must not be live");
+  end
+  repeat (300) @(posedge clk);
+  if (health[0].live) begin
+    fail("lane enable: a disabled lane must stay down");
+  end
+  cfg.lane_enable[0] = 1'b1;
+  send(0, MSG_NEW, now_ts() + 1000, cycle);
+  repeat (20) @(posedge clk);
+  if (!health[0].live) begin
+    fail("lane enable: the lane must rejoin on its first message after the enable");
+  end
+  for (int unsigned l = 1; l < NumLanes; l++) begin
+    keepalive[l] = 0;
+  end
+  close_lanes(0);
+  wait_drained(4000);
+  if (released_count(0) != 1) begin
+    fail("lane enable: the rejoined lane's message must be released");
   end
 endtask

@@ -20,3 +20,8 @@ TESTS += seq_random_timeouts_seed2
 seq_random_timeouts_seed2_TOP  := amp_sequencer_tb
 seq_random_timeouts_seed2_F    := dv/seq/seq_tb.f
 seq_random_timeouts_seed2_ARGS := +seed=2 +test=random_timeouts
+
+TESTS += seq_lane_enable
+seq_lane_enable_TOP  := amp_sequencer_tb
+seq_lane_enable_F    := dv/seq/seq_tb.f
+seq_lane_enable_ARGS := +seed=1 +test=lane_enable
