@@ -25,3 +25,7 @@ TESTS += seq_random_timeouts_seed113
 seq_random_timeouts_seed113_TOP  := amp_sequencer_tb
 seq_random_timeouts_seed113_F    := dv/seq/seq_tb.f
 seq_random_timeouts_seed113_ARGS := +seed=113 +test=random_timeouts
+TESTS += seq_lane_enable
+seq_lane_enable_TOP  := amp_sequencer_tb
+seq_lane_enable_F    := dv/seq/seq_tb.f
+seq_lane_enable_ARGS := +seed=1 +test=lane_enable
