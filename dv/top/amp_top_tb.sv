@@ -25,7 +25,8 @@ module amp_top_tb;
   initial begin
     longint unsigned tod_start;
     longint unsigned step;
-    if (!$value$plusargs("tod_start=%d", tod_start)) tod_start = TodStart;
+    // +tod_start is hex, since Verilator caps a decimal plusarg at 2^63 - 1
+    if (!$value$plusargs("tod_start=%h", tod_start)) tod_start = TodStart;
     top_if.tod   = tod_start;
     top_if.cycle = 0;
     forever begin

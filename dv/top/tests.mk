@@ -313,12 +313,12 @@ top_defer_jump_wrap_ARGS := +seed=1 +test=defer_jump_wrap
 TESTS += top_random_defer_long_wrap
 top_random_defer_long_wrap_TOP  := amp_top_tb
 top_random_defer_long_wrap_F    := dv/top/top_tb.f
-top_random_defer_long_wrap_ARGS := +seed=4 +test=random_defer_long +tod_start=4294867296
+top_random_defer_long_wrap_ARGS := +seed=4 +test=random_defer_long +tod_start=fffe7960
 
 TESTS += top_mrt_bucket_edges_wrap
 top_mrt_bucket_edges_wrap_TOP  := amp_top_tb
 top_mrt_bucket_edges_wrap_F    := dv/top/top_tb.f
-top_mrt_bucket_edges_wrap_ARGS := +seed=1 +test=mrt_bucket_edges +tod_start=4294767296
+top_mrt_bucket_edges_wrap_ARGS := +seed=1 +test=mrt_bucket_edges +tod_start=fffcf2c0
 
 TESTS += top_mrt_idle_levels
 top_mrt_idle_levels_TOP  := amp_top_tb
@@ -363,7 +363,7 @@ $(foreach count,1 2 4,$(eval $(call top_perf_throughput_test,$(count))))
 TESTS += top_mrt_end
 top_mrt_end_TOP  := amp_top_tb
 top_mrt_end_F    := dv/top/top_tb.f
-top_mrt_end_ARGS := +seed=1 +test=mrt_end +tod_start=18446744073709350592
+top_mrt_end_ARGS := +seed=1 +test=mrt_end +tod_start=fffffffffffceec0
 TESTS += top_cover_lanes
 top_cover_lanes_TOP  := amp_top_tb
 top_cover_lanes_F    := dv/top/top_tb.f
@@ -372,7 +372,7 @@ top_cover_lanes_ARGS := +seed=1 +test=cover_lanes
 TESTS += top_random_defer_long_wrap_seed103
 top_random_defer_long_wrap_seed103_TOP  := amp_top_tb
 top_random_defer_long_wrap_seed103_F    := dv/top/top_tb.f
-top_random_defer_long_wrap_seed103_ARGS := +seed=103 +test=random_defer_long +tod_start=4294867296
+top_random_defer_long_wrap_seed103_ARGS := +seed=103 +test=random_defer_long +tod_start=fffe7960
 
 TESTS += top_random_defer_long_pnr_seed103
 top_random_defer_long_pnr_seed103_TOP  := amp_top_tb
