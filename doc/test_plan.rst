@@ -29,7 +29,7 @@ Areas
        regression and the future bound at and past its limit, line rate,
        backpressure isolation, reset in mid-frame, CRC vectors sealed by zlib
    * - sequencer
-     - ``seq_*`` (27)
+     - ``seq_*`` (28)
      - the (timestamp, rank) merge on random traffic, tie rotation, DR-1,
        DR-10, DR-11, both timeouts, rejoin and late rejects, time events,
        admin and lane-down order, release rate and latency, and one test per
