@@ -368,24 +368,8 @@ fakeregfile_64x64  172     8.36 × 28.00     208
   10 µm halo. With 10 µm the order record would be tiled in eight 256x256
   macros with 525 pins each, in place of six 2048x39 macros.
 
-The layout closes. ``make pnr`` prints these figures through
-``syn/pnr_report.py``, which reads the flow's reports and fails if one of
-them or one of its sections is missing.
-
-=========================== ==========================================
-figure                      ``make pnr``
-=========================== ==========================================
-standard cells              563,927 (135,684 of them taps), no fillers
-macros                      262
-core area                   818,218 µm²
-utilization                 31.5 %
-setup, WC                   worst 220.1 ps, total 0 ps
-hold, WC                    worst 47.4 ps, total 0 ps
-setup, BC                   worst 1,065.5 ps, total 0 ps
-hold, BC                    worst 11.6 ps, total 0 ps
-router violations           0
-unrouted nets               0
-=========================== ==========================================
-
-Slacks are at 2.5 ns on the extracted parasitics of the routed design, with
-each corner timed on its own.
+The layout closes at both corners. ``make pnr`` prints its figures through
+``syn/pnr_report.py``, which reads the flow's reports and fails if one of them
+or one of its sections is missing, and the README gives them. Slacks are taken
+at 2.5 ns on the extracted parasitics of the routed design, with each corner
+timed on its own.
