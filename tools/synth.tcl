@@ -87,7 +87,7 @@ report_cell_usage > $option(out)/cells.txt
 report_checks -path_count 20 > $option(out)/timing.txt
 
 # SUMMARY
-# worst_slack is timed with ideal clocks and wires by fan-out alone, before layout buffers the
+# ideal_slack_ps is timed with ideal clocks and wires by fan-out alone, before layout buffers the
 # high-fanout nets. The slack by the estimate of the layout is in the note FLOW-040 at the end of
 # the run, and synth_command adds it from the run record.
 set cells [get_cells *]

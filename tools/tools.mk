@@ -77,10 +77,6 @@ python3 tools/equiv_job.py --work $(5) --ref $(5)/in/ref.v --netlist $(3) --top 
 cd $(5) && eqcheck --config job.yaml
 endef
 
-comma := ,
-empty :=
-space := $(empty) $(empty)
-
 # ROUTER
 # $(call pnr_command,DESIGN_CONFIG,NETLIST,WORK_DIR,TARGET)
 # The stock flow runs with the router in place of OpenROAD and takes the netlist of synthesis.
