@@ -1,5 +1,6 @@
 # Synthesis of one build for the ASAP7 slow corner.
 # Words: top=NAME files=LIST.f sdc=FILE out=DIR threads=N reset=PORT dont_use={PATTERNS} libs={FILES}
+# and stages=no for a netlist without the inner stages.
 # The cell libraries come first in libs and the macro libraries last, since the first sets the units.
 
 foreach word $argv {
@@ -17,6 +18,9 @@ foreach key {dont_use reset} {
   if {![info exists option($key)]} {
     set option($key) {}
   }
+}
+if {![info exists option(stages)]} {
+  set option(stages) yes
 }
 
 # FILE LIST
@@ -78,7 +82,11 @@ set_design_rules -same_polarity
 read_sdc $option(sdc)
 
 # SYNTHESIS
-synthesize -stages $option(out)/stages
+if {$option(stages) eq "no"} {
+  synthesize
+} else {
+  synthesize -stages $option(out)/stages
+}
 write_netlist $option(out)/$option(top).v
 
 # REPORTS

@@ -35,14 +35,17 @@ ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 elab_command = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) --empty-blackboxes -f $(2)
 
 # SYNTHESIS
-# $(call synth_command,TOP,FILE_LIST,SDC,OUT_DIR)
+# $(call synth_command,TOP,FILE_LIST,SDC,OUT_DIR[,STAGES])
+# STAGES=no leaves out the inner stages, which only equivalence reads and which do not change
+# the netlist.
 # Cell libraries go first, since the first library sets the units, and the macros last. The run
 # record holds the text of FLOW-040, whose slack by the estimate of the layout is added to
 # summary.txt beside the slack with ideal wires of synth.tcl.
 define synth_command
 mkdir -p $(4)
 gatesyn --run-record $(4)/record.json tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) \
-  threads=$(JOBS) reset=rst_n 'dont_use=$(ASAP7_DONT_USE)' 'libs=$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)'
+  threads=$(JOBS) reset=rst_n 'dont_use=$(ASAP7_DONT_USE)' 'libs=$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
+  $(if $(5),stages=$(5))
 @native=$$(grep '^ *"native":' $(4)/record.json); \
 slack=$$(echo "$$native" | sed -n -e 's/.* is met with \([0-9.]*\) ps to spare.*/\1/p' \
   -e 's/.* is missed by \([0-9.]*\) ps.*/-\1/p'); \
