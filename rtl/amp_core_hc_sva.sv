@@ -72,6 +72,22 @@ module amp_core_hc_sva
     end
   end
 
+  // The assertion reads the deferral through these signals, because Verilator copies every
+  // array that an assertion names at each time step, and this one grows with every deferral.
+  logic   deferral_known;
+  dwell_t deferral_held;
+
+  assign deferral_known = deferral_dwell.exists(e.rec.entry_seq);
+
+  /* verilator coverage_off */
+  always_comb begin
+    deferral_held = '0;
+    if (deferral_known) begin
+      deferral_held = deferral_dwell[e.rec.entry_seq];
+    end
+  end
+  /* verilator coverage_on */
+
   a_cancel_old_enough :
   assert property (@(posedge clk) disable iff (!rst_n)
     decided_valid && cancels && !forced && !fires && e.vev.cfg.mrt_mode != MRT_OFF |->
@@ -80,9 +96,7 @@ module amp_core_hc_sva
   a_fire_old_enough :
   assert property (@(posedge clk) disable iff (!rst_n)
     decided_valid && cancels && fires |->
-    deferral_dwell.exists(
-      e.rec.entry_seq
-  ) && e.vev.ev.ts >= e.rec.entry_ts && age >= ts_t'(deferral_dwell[e.rec.entry_seq]));
+    deferral_known && e.vev.ev.ts >= e.rec.entry_ts && age >= ts_t'(deferral_held));
 
   // ---------------------------------------------------------------------------
   // PORT SLOTS

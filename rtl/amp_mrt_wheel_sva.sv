@@ -177,6 +177,18 @@ module amp_mrt_wheel_sva
         32'(fresh_q);
   end
 
+  // Assertions read the arrays through these lookups, because Verilator copies every array that
+  // an assertion names at each time step. Public lookups are kept apart from the assertions.
+  logic         [WheelSlotWidth:0] spare_owner    /* verilator public_flat_rd */;
+  logic         [WheelSlotWidth:0] stack_owner    /* verilator public_flat_rd */;
+  logic         [WheelSlotWidth:0] read_owner     /* verilator public_flat_rd */;
+  entry_index_t                    last_read_next /* verilator public_flat_rd */;
+
+  assign spare_owner    = owner_q[spare_q];
+  assign stack_owner    = owner_q[stack_rdata];
+  assign read_owner     = owner_q[read_addr];
+  assign last_read_next = next_q[last_read_q];
+
   // ---------------------------------------------------------------------------
   // OWNERSHIP
   // ---------------------------------------------------------------------------
@@ -187,15 +199,15 @@ module amp_mrt_wheel_sva
   else $error("%m: push without a spare entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && push_valid |-> owner_q[spare_q] == OwnerFree)
+      rst_n && push_valid |-> spare_owner == OwnerFree)
   else $error("%m: push takes entry %0d of slot %0d", spare_q, owner_q[spare_q]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && stack_read_q |-> owner_q[stack_rdata] == OwnerFree)
+      rst_n && stack_read_q |-> stack_owner == OwnerFree)
   else $error("%m: free list gives entry %0d of slot %0d", stack_rdata, owner_q[stack_rdata]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && read_issue |-> owner_q[read_addr] == walk_slot_q)
+      rst_n && read_issue |-> read_owner == walk_slot_q)
   else
     $error(
         "%m: walk of slot %0d reads entry %0d of slot %0d",
@@ -205,7 +217,7 @@ module amp_mrt_wheel_sva
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && read_issue && !list_first_q |-> read_addr == next_q[last_read_q])
+      rst_n && read_issue && !list_first_q |-> read_addr == last_read_next)
   else $error("%m: walk reads entry %0d after %0d out of push order", read_addr, last_read_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,9 +225,15 @@ module amp_mrt_wheel_sva
   else $error("%m: slot %0d picked with count %0d", pick_slot, slot_count_q[pick_slot]);
 
   for (genvar slot = 0; slot < WheelSlots; slot++) begin : g_slot
+    logic [WheelSlotWidth:0] head_owner /* verilator public_flat_rd */;
+    logic [WheelSlotWidth:0] tail_owner /* verilator public_flat_rd */;
+
+    assign head_owner = owner_q[slot_head_q[slot]];
+    assign tail_owner = owner_q[slot_tail_q[slot]];
+
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && slot_count_q[slot] != '0 |->
-        owner_q[slot_head_q[slot]] == slot && owner_q[slot_tail_q[slot]] == slot &&
+        head_owner == slot && tail_owner == slot &&
         slot_tail_q[slot] == tail_q[slot] &&
         (slot_count_q[slot] != wheel_count_t'(1) || slot_head_q[slot] == slot_tail_q[slot]))
     else $error("%m: head or tail of slot %0d off its list", slot);

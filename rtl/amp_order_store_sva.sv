@@ -60,6 +60,16 @@ module amp_order_store_sva
     end
   end
 
+  // Assertions read the arrays through these lookups, because Verilator copies every array that
+  // an assertion names at each time step. Public lookups are kept apart from the assertions.
+  logic alloc_allocated /* verilator public_flat_rd */;
+  logic free_allocated  /* verilator public_flat_rd */;
+  logic sess_linked     /* verilator public_flat_rd */;
+
+  assign alloc_allocated = allocated_q[alloc_handle];
+  assign free_allocated  = allocated_q[free_handle];
+  assign sess_linked     = linked_q[sess_req.handle];
+
   // ---------------------------------------------------------------------------
   // FREE LIST
   // ---------------------------------------------------------------------------
@@ -67,11 +77,11 @@ module amp_order_store_sva
   // releases reset disable iff already sees it high while the sampled inputs
   // still belong to the reset cycle.
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && alloc_accept |-> !allocated_q[alloc_handle])
+      rst_n && alloc_accept |-> !alloc_allocated)
   else $error("%m: handle %0d handed out while allocated", alloc_handle);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && free_accept |-> allocated_q[free_handle])
+      rst_n && free_accept |-> free_allocated)
   else $error("%m: handle %0d freed while not allocated", free_handle);
 
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> live_orders == live_q)
@@ -103,11 +113,11 @@ module amp_order_store_sva
   else $error("%m: session request changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && sess_accept && sess_req.op == SESS_LINK |-> !linked_q[sess_req.handle])
+      rst_n && sess_accept && sess_req.op == SESS_LINK |-> !sess_linked)
   else $error("%m: handle %0d linked to a session twice", sess_req.handle);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && sess_accept && sess_req.op == SESS_UNLINK |-> linked_q[sess_req.handle])
+      rst_n && sess_accept && sess_req.op == SESS_UNLINK |-> sess_linked)
   else $error("%m: handle %0d unlinked but not in a session list", sess_req.handle);
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -81,6 +81,13 @@ module amp_price_ladder_sva
     end
   end
 
+  // Assertions read occupied_q through lookups like this one, because Verilator copies every
+  // array that an assertion names at each time step. Public lookups are kept apart from the
+  // assertions.
+  logic occ_occupied /* verilator public_flat_rd */;
+
+  assign occ_occupied = occupied_q[occ_addr];
+
   // ---------------------------------------------------------------------------
   // SET AND CLEAR
   // ---------------------------------------------------------------------------
@@ -95,11 +102,11 @@ module amp_price_ladder_sva
   else $error("%m: occupancy requests refused two cycles in a row");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && accept && occ.op == OCC_SET |-> !occupied_q[occ_addr])
+      rst_n && accept && occ.op == OCC_SET |-> !occ_occupied)
   else $error("%m: set of the occupied level %0h", occ_addr);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && accept && occ.op == OCC_CLEAR |-> occupied_q[occ_addr])
+      rst_n && accept && occ.op == OCC_CLEAR |-> occ_occupied)
   else $error("%m: clear of the empty level %0h", occ_addr);
 
   // ---------------------------------------------------------------------------
@@ -117,16 +124,22 @@ module amp_price_ladder_sva
   // BEST PRICES
   // ---------------------------------------------------------------------------
   for (genvar i = 0; i < NumInstruments; i++) begin : g_instrument
+    logic bid_occupied /* verilator public_flat_rd */;
+    logic ask_occupied /* verilator public_flat_rd */;
+
+    assign bid_occupied = occupied_q[best_bid_addr[i]];
+    assign ask_occupied = occupied_q[best_ask_addr[i]];
+
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && age_q[i] >= BestSettle |-> !best_busy[i])
     else $error("%m: instrument %0d busy past the settle time", i);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && !best_busy[i] && best_bid[i].valid |-> occupied_q[best_bid_addr[i]])
+        rst_n && !best_busy[i] && best_bid[i].valid |-> bid_occupied)
     else $error("%m: best bid of instrument %0d is an empty level", i);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && !best_busy[i] && best_ask[i].valid |-> occupied_q[best_ask_addr[i]])
+        rst_n && !best_busy[i] && best_ask[i].valid |-> ask_occupied)
     else $error("%m: best ask of instrument %0d is an empty level", i);
 
     assert property (@(posedge clk) disable iff (!rst_n)

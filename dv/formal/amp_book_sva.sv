@@ -496,10 +496,18 @@ module amp_book_sva
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_accept |-> held[list_wdata])
+  // Assertions read the arrays through these lookups, because Verilator copies every array that
+  // an assertion names at each time step. Public lookups are kept apart from the assertions.
+  logic free_held  /* verilator public_flat_rd */;
+  logic alloc_held /* verilator public_flat_rd */;
+
+  assign free_held  = held[list_wdata];
+  assign alloc_held = held[alloc_handle];
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_accept |-> free_held)
   else $error("%m: handle %0d freed while not held", $sampled(list_wdata));
 
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_accept |-> !held[alloc_handle])
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_accept |-> !alloc_held)
   else $error("%m: handle %0d allocated while held", $sampled(alloc_handle));
 
   assert property (@(posedge clk) disable iff (!rst_n)
