@@ -44,9 +44,28 @@ source_check() {
   slang --quiet --timescale 1ns/1ps --allow-use-before-declare -f "$1.rtl" >"$1.rtl.log" 2>&1
 }
 
+# The unchanged RTL of a list is checked once, and its verdict is kept under a key made from the
+# list and every file of rtl/. A check of the full build takes several CPU-seconds and many rows
+# share a list. Rows run side by side, so the first one checks and the others wait on the lock.
+unchanged_check() {
+  local key
+  key=$(cat "$1" $(find rtl -type f | sort) | sha1sum | cut -c1-16)
+  unchanged=$build/unchanged/$key.f
+  mkdir -p "$build/unchanged"
+  (
+    flock 9
+    if [ ! -f "$unchanged.status" ]; then
+      cp "$1" "$unchanged"
+      source_check "$unchanged"
+      echo $? >"$unchanged.status"
+    fi
+  ) 9>"$unchanged.lock"
+  [ "$(cat "$unchanged.status" 2>/dev/null)" = 0 ]
+}
+
 run_one() {
   local id=$1 dir=$build/$1
-  local file line old new test list copy current status last outcome detail
+  local file line old new test list copy current status last outcome detail unchanged
   file=$(field "$id" 3)
   line=$(field "$id" 4)
   old=$(field "$id" 5)
@@ -87,9 +106,9 @@ run_one() {
     else
       rewrite_list "$list" "$dir/" >"$dir/$test.f"
       rewrite_list "$list" "" >"$dir/$test.orig.f"
-      if ! source_check "$dir/$test.orig.f"; then
+      if ! unchanged_check "$dir/$test.orig.f"; then
         outcome=error
-        detail="the source check fails on the unchanged RTL (see $dir/$test.orig.f.rtl.log)"
+        detail="the source check fails on the unchanged RTL (see $unchanged.rtl.log)"
       elif ! source_check "$dir/$test.f"; then
         outcome=no-build
         detail="see $dir/$test.f.rtl.log"
