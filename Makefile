@@ -50,7 +50,7 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-.PHONY: all ci lint test elab model formal coverage mutants synth equiv equiv-pnr equiv-pnr-synth equiv-units gls pnr pnr-report tools clean
+.PHONY: all ci lint test elab model formal formal-full coverage mutants synth equiv equiv-pnr equiv-pnr-synth equiv-units gls pnr pnr-report tools clean
 
 all: ci
 
@@ -159,6 +159,17 @@ formal-%: dv/formal/%.sby
 	  echo PASS > $(FORMAL_DIR)/$*.result; echo "PASS $*"; \
 	else \
 	  echo FAIL > $(FORMAL_DIR)/$*.result; echo "FAIL $* (see $(FORMAL_DIR)/$*.log)"; \
+	fi
+
+# The empty-book task of the book proof runs to a smaller depth in make formal than its stated
+# one, which make formal-full reaches outside CI.
+formal-full:
+	+@mkdir -p $(FORMAL_DIR)
+	+@if (cd dv/formal && $(SBY) -f --prefix $(CURDIR)/$(FORMAL_DIR)/book book.sby empty_full) \
+	    > $(FORMAL_DIR)/book_full.log 2>&1; then \
+	  echo "PASS book empty_full"; \
+	else \
+	  echo "FAIL book empty_full (see $(FORMAL_DIR)/book_full.log)"; exit 1; \
 	fi
 
 # COVERAGE
