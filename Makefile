@@ -297,7 +297,8 @@ equiv-unit-job-%:
 # whose RAMs are macros, and runs one top-level test with the macro models of dv/gls. Only the
 # defines and packages of the RTL list are kept and the testbench list loses its -f lines, so the
 # bound checkers, which name internal signals, stay out. The port checker of the top testbench
-# names ports only and stays in.
+# names ports only and stays in. Both netlists serve simulation alone, so synthesis leaves out
+# the inner stages that only equivalence reads.
 GLS_ENGINE := amp_engine
 GLS_ENGINE_TB_LIST := dv/book/book_tb_proof.f
 GLS_TESTS ?= $(foreach name,$(TESTS),$(if $(filter $(GLS_ENGINE_TB_LIST),$($(name)_F)),$(name)))
@@ -318,7 +319,7 @@ endef
 gls: gls-engine gls-top
 
 gls-engine: check-flow-home
-	$(call synth_command,$(GLS_ENGINE),$(PROOF_LIST),$(SYNTH_SDC),$(GLS_DIR)/synth)
+	$(call synth_command,$(GLS_ENGINE),$(PROOF_LIST),$(SYNTH_SDC),$(GLS_DIR)/synth,no)
 	@$(call gls_file_list,$(PROOF_LIST),$(GLS_DIR)/synth/$(GLS_ENGINE).v,$(GLS_ENGINE_TB_LIST),$(GLS_DIR)/tb.f)
 	@rm -f $(GLS_DIR)/*.result
 	@$(MAKE) --no-print-directory $(addprefix gls-,$(GLS_TESTS))
@@ -329,7 +330,7 @@ gls-%:
 	@dv/run_test.sh $* $(GLS_DIR)/$*.log '$(call gls_command,$($*_TOP),$(GLS_DIR)/tb.f,$($*_ARGS))'
 
 gls-top: check-flow-home
-	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(GLS_TOP_DIR)/synth)
+	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(GLS_TOP_DIR)/synth,no)
 	@$(call gls_file_list,$(PNR_LIST),$(GLS_MACRO_MODELS) $(GLS_TOP_DIR)/synth/$(TOP).v,$($(GLS_TOP_TEST)_F),$(GLS_TOP_DIR)/tb.f)
 	@dv/run_test.sh $(GLS_TOP_TEST) $(GLS_TOP_DIR)/$(GLS_TOP_TEST).log \
 	  '$(call gls_command,$($(GLS_TOP_TEST)_TOP),$(GLS_TOP_DIR)/tb.f,$($(GLS_TOP_TEST)_ARGS))' | sed 's/^/gls-top: /'; \
