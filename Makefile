@@ -54,7 +54,9 @@ endif
 
 all: ci
 
-ci: lint elab test gls formal mutants coverage
+# The proofs and the coverage builds hold the longest jobs, so they start first and the short
+# phases fill the cores at the end.
+ci: formal coverage test mutants gls lint elab
 
 tools:
 	@$(tools_check_command)
@@ -184,10 +186,22 @@ VERILATOR_COVERAGE_FLAGS ?= --cc --exe --main --timing --assert --coverage-line 
   --timescale 1ns/1ps --output-groups 2
 coverage_build = $($(1)_TOP)-$(subst /,-,$(basename $($(1)_F)))
 
+# C++ OPTIMIZATION
+# Most models are compiled at -O0. For the directory testbench this cut the C++ compile from
+# about 400 to 80 CPU-seconds, and its tests took 35 more. The testbenches below run long enough
+# that -Os pays for itself.
+COVERAGE_OPTIMIZED ?= amp_top_tb amp_book_tb amp_model_selftest
+coverage_opt = $(if $(filter $(1),$(COVERAGE_OPTIMIZED)),-Os,-O0)
+
 # Where ccache is installed, the Verilator runtime is compiled once and every other build takes
 # it from the cache.
 OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# The tests of the largest builds are asked for first, so that those builds start at once.
+COVERAGE_FIRST ?= amp_top_tb amp_book_tb amp_order_directory_tb amp_defer_tb amp_lane_checker_tb
+COVERAGE_ORDER = $(foreach top,$(COVERAGE_FIRST),$(foreach name,$(TESTS),$(if $(filter $(top),$($(name)_TOP)),$(name)))) \
+  $(foreach name,$(TESTS),$(if $(filter $($(name)_TOP),$(COVERAGE_FIRST)),,$(name)))
 
 define coverage_rules
 coverage-test-$(1): coverage-build-$(2)
@@ -200,7 +214,7 @@ $(foreach name,$(TESTS),$(eval $(call coverage_rules,$(name),$(call coverage_bui
 coverage:
 	@rm -rf $(COVERAGE_DIR)
 	@mkdir -p $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory $(addprefix coverage-test-,$(TESTS))
+	@$(MAKE) --no-print-directory $(addprefix coverage-test-,$(COVERAGE_ORDER))
 	@($(call summarize,$(COVERAGE_DIR),$(TESTS))) > $(COVERAGE_DIR)/tests.txt; echo $$? > $(COVERAGE_DIR)/tests.status
 	@sed 's/^/coverage: /' $(COVERAGE_DIR)/tests.txt
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat
@@ -231,7 +245,8 @@ coverage-build-%:
 	@if $(VERILATOR) $(VERILATOR_COVERAGE_FLAGS) -Mdir $(COVERAGE_DIR)/$* \
 	    --top-module $(coverage_top.$*) -f $(coverage_list.$*) -o sim > $(COVERAGE_DIR)/$*.build.log 2>&1 && \
 	  $(MAKE) -s --no-print-directory -C $(COVERAGE_DIR)/$* -f V$(coverage_top.$*).mk \
-	    OBJCACHE=$(OBJCACHE) >> $(COVERAGE_DIR)/$*.build.log 2>&1; then :; \
+	    OBJCACHE=$(OBJCACHE) OPT_FAST=$(call coverage_opt,$(coverage_top.$*)) \
+	    >> $(COVERAGE_DIR)/$*.build.log 2>&1; then :; \
 	else \
 	  echo "coverage: build of $* failed (see $(COVERAGE_DIR)/$*.build.log)"; \
 	fi; \
