@@ -35,7 +35,11 @@ module amp_ram_flops #(
     logic [     31:0] random_bits;
     void'($urandom(amp_ram_pkg::fill_seed($sformatf("%m"))));
     random_bits = '0;
+    // Both loops stay rolled. Verilator unrolls them once per instance, and in the coverage
+    // build of the top testbench they made most of the C++.
+    /* verilator unroll_disable */
     for (int unsigned index = 0; index < Depth; index++) begin
+      /* verilator unroll_disable */
       for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
         if (bit_index[4:0] == 5'd0) begin
           random_bits = $urandom();
