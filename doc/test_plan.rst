@@ -338,7 +338,8 @@ passes.
      - ``abc bmc3``, depth 17
    * - ``book``, task ``empty``
      - the book properties below, from an empty book
-     - ``abc bmc3``, depth 43
+     - ``abc bmc3``, depth 25 in ``make formal`` and 43 in ``make formal-full``
+       (task ``empty_full``)
    * - ``book``, task ``seeded``
      - the book properties below, from a book of six resting orders
      - ``abc bmc3``, depth 35
@@ -487,9 +488,9 @@ rules:
   instrument's live dwell at its event.
 
 Simulating the harness shows what the bounds cover. From the empty book, the
-first event of any kind is checked, and a second event when it is a cancel, a
-replace, a new order that rests or is rejected, or a limit, IOC or market order
-that takes the first order. On the seeded book, one event is checked unless it
+first event of any kind is checked at depth 25. At depth 43 a second event is
+checked too when it is a cancel, a replace, a new order that rests or is
+rejected, or a limit, IOC or market order that takes the first order. On the seeded book, one event is checked unless it
 takes three resting orders, is a FOK order that reaches the book or is a mass
 cancel that cancels. On the deferred book, a first event before the bucket
 boundary is checked when it is a cancel, a replace or a new order, with STP or
@@ -498,8 +499,8 @@ boundary, a time event included, is checked up to the two due cancels firing
 and the point where the two cancels not yet due would fire. The event itself
 then lies beyond the bound. A planted fault that rounds the due bucket down
 fails the deferred task at frame 27. Each further frame costs more than the
-one before, and the bounds keep each task within about ten minutes on one
-core.
+one before. ``make formal`` runs the empty book to depth 25 only, to keep
+``make ci`` short, and ``make formal-full`` runs it to depth 43.
 
 So for one free event after each script, no order younger than its dwell is
 cancelled directly, by a replace, by STP, by a mass cancel or by a deferred
