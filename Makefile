@@ -188,10 +188,12 @@ coverage_build = $($(1)_TOP)-$(subst /,-,$(basename $($(1)_F)))
 
 # C++ OPTIMIZATION
 # Most models are compiled at -O0. For the directory testbench this cut the C++ compile from
-# about 400 to 80 CPU-seconds, and its tests took 35 more. The testbenches below run long enough
-# that -Os pays for itself.
-COVERAGE_OPTIMIZED ?= amp_top_tb amp_book_tb amp_model_selftest
-coverage_opt = $(if $(filter $(1),$(COVERAGE_OPTIMIZED)),-Os,-O0)
+# about 400 to 80 CPU-seconds, and its tests took 35 more. The builds below run long enough to
+# be compiled at -O1, which took 290 CPU-seconds for the top testbench where -Os took 640, and
+# its tests ran about a third slower.
+COVERAGE_OPTIMIZED ?= amp_top_tb-dv-top-top_tb amp_top_tb-dv-top-top_tb_pnr amp_book_tb-dv-book-book_tb \
+  amp_model_selftest-dv-model-model
+coverage_opt = $(if $(filter $(1),$(COVERAGE_OPTIMIZED)),-O1,-O0)
 
 # Where ccache is installed, the Verilator runtime is compiled once and every other build takes
 # it from the cache.
@@ -245,7 +247,7 @@ coverage-build-%:
 	@if $(VERILATOR) $(VERILATOR_COVERAGE_FLAGS) -Mdir $(COVERAGE_DIR)/$* \
 	    --top-module $(coverage_top.$*) -f $(coverage_list.$*) -o sim > $(COVERAGE_DIR)/$*.build.log 2>&1 && \
 	  $(MAKE) -s --no-print-directory -C $(COVERAGE_DIR)/$* -f V$(coverage_top.$*).mk \
-	    OBJCACHE=$(OBJCACHE) OPT_FAST=$(call coverage_opt,$(coverage_top.$*)) \
+	    OBJCACHE=$(OBJCACHE) OPT_FAST=$(call coverage_opt,$*) \
 	    >> $(COVERAGE_DIR)/$*.build.log 2>&1; then :; \
 	else \
 	  echo "coverage: build of $* failed (see $(COVERAGE_DIR)/$*.build.log)"; \
