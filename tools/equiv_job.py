@@ -19,9 +19,10 @@ def parse_args():
     parser.add_argument("--ref", required=True, help="reference written by gatesyn ref")
     parser.add_argument("--netlist", required=True, help="netlist to prove")
     parser.add_argument("--top", required=True)
+    parser.add_argument("--netlist-top", help="top module of the netlist, if it differs from --top")
     parser.add_argument("--lib", nargs="+", default=[], help="cell libraries")
     parser.add_argument("--macro-lib", nargs="*", default=[], help="macro libraries, compared at their pins")
-    parser.add_argument("--clock", nargs="+", default=["clk"])
+    parser.add_argument("--clock", nargs="*", default=["clk"], help="clocks, none for a module without one")
     parser.add_argument("--hints", nargs="*", default=[], help="stage folders of synthesis")
     parser.add_argument("--drop-cells", nargs="*", default=[],
                         help="patterns of physical-only cells, dropped where they have no connection")
@@ -214,14 +215,15 @@ def main():
         "  - ['in/ref.v', 'in/ref.v.boxes']",
         "  - ['in/net.v', 'in/ref.v.boxes']",
         f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.top}'",
+        f"verilog_design2_top: '{args.netlist_top or args.top}'",
         f"liberty_files: {quoted_list(args.lib + args.macro_lib)}",
         "mode: replace",
         f"control_rule: {args.control_rule}",
         "golden_x: free",
         "coarse_cells: true",
-        f"clock: {quoted_list(args.clock)}",
     ]
+    if args.clock:
+        lines.append(f"clock: {quoted_list(args.clock)}")
     if args.reset:
         lines.append("reset: {" + ", ".join(word.replace("=", ": ") for word in args.reset) + "}")
         lines.append(f"reset_cycles: {args.reset_cycles}")

@@ -1,6 +1,7 @@
 # Synthesis of one build for the ASAP7 slow corner.
 # Words: top=NAME files=LIST.f sdc=FILE out=DIR threads=N reset=PORT dont_use={PATTERNS} libs={FILES}
-# and stages=no for a netlist without the inner stages.
+# and stages=no for a netlist without the inner stages, keep={MODULES} for modules that stay as
+# modules of the netlist with the ports of the text.
 # The cell libraries come first in libs and the macro libraries last, since the first sets the units.
 
 foreach word $argv {
@@ -14,7 +15,7 @@ foreach key {top files sdc out threads libs} {
     error "synth.tcl: $key= is missing"
   }
 }
-foreach key {dont_use reset} {
+foreach key {dont_use reset keep} {
   if {![info exists option($key)]} {
     set option($key) {}
   }
@@ -77,6 +78,9 @@ if {[llength $option(dont_use)] > 0} {
 read_rtl {*}$read_words {*}$sources
 if {$option(reset) ne ""} {
   set_reset_inputs $option(reset)
+}
+if {[llength $option(keep)] > 0} {
+  set_keep_hierarchy -ports {*}$option(keep)
 }
 set_design_rules -same_polarity
 read_sdc $option(sdc)

@@ -35,9 +35,10 @@ ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 elab_command = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) --empty-blackboxes -f $(2)
 
 # SYNTHESIS
-# $(call synth_command,TOP,FILE_LIST,SDC,OUT_DIR[,STAGES])
+# $(call synth_command,TOP,FILE_LIST,SDC,OUT_DIR[,STAGES[,KEEP]])
 # STAGES=no leaves out the inner stages, which only equivalence reads and which do not change
-# the netlist.
+# the netlist. KEEP names modules that stay modules of the netlist with the ports of their text
+# (set_keep_hierarchy -ports), so that nothing is optimized across their borders.
 # Cell libraries go first, since the first library sets the units, and the macros last. The run
 # record holds the text of FLOW-040, whose slack by the estimate of the layout is added to
 # summary.txt beside the slack with ideal wires of synth.tcl.
@@ -45,7 +46,7 @@ define synth_command
 mkdir -p $(4)
 gatesyn --run-record $(4)/record.json tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) \
   threads=$(JOBS) reset=rst_n 'dont_use=$(ASAP7_DONT_USE)' 'libs=$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
-  $(if $(5),stages=$(5))
+  $(if $(5),stages=$(5)) $(if $(6),'keep=$(strip $(6))')
 @native=$$(grep '^ *"native":' $(4)/record.json); \
 slack=$$(echo "$$native" | sed -n -e 's/.* is met with \([0-9.]*\) ps to spare.*/\1/p' \
   -e 's/.* is missed by \([0-9.]*\) ps.*/-\1/p'); \
@@ -78,6 +79,23 @@ python3 tools/equiv_job.py --work $(5) --ref $(5)/in/ref.v --netlist $(3) --top 
   --drop-cells $(foreach cell,$(ASAP7_PHYSICAL_CELLS),'$(cell)') --clock $(EQUIV_CLOCKS) \
   --reset $(EQUIV_RESET) --control-rule $(EQUIV_CONTROL_RULE) --threads $(JOBS) --wall $(EQUIV_WALL_S)
 cd $(5) && eqcheck --config job.yaml
+endef
+
+# $(call equiv_units_command,TOP,FILE_LIST,NETLIST,WORK_DIR)
+# Proves each module of a hierarchical netlist against its RTL with equiv_units.py, which writes
+# one reference per module with the modules below it as black boxes (their parameters from the
+# reference of the module above), and one job per module through equiv_job.py. Each module takes
+# the clocks and resets of the lists that are among its ports. The proofs run two threads each,
+# and as many side by side as JOBS allows. verdicts.txt in WORK_DIR lists the module verdicts.
+EQUIV_UNIT_WALL_S ?= 1800
+EQUIV_UNIT_RESETS ?= rst_n=0 rst_n_async=0
+define equiv_units_command
+rm -rf $(4) && mkdir -p $(4)
+python3 tools/equiv_units.py --netlist $(3) --top $(1) --files $(2) --work $(4) \
+  --lib $(ASAP7_SLOW_LIBS) --macro-lib $(ASAP7_MACRO_LIBS) \
+  --drop-cells $(foreach cell,$(ASAP7_PHYSICAL_CELLS),'$(cell)') --clock $(EQUIV_CLOCKS) \
+  --reset $(EQUIV_UNIT_RESETS) --control-rule $(EQUIV_CONTROL_RULE) --threads 2 \
+  --jobs $(shell echo $$(( ($(JOBS) + 1) / 2 ))) --wall $(EQUIV_UNIT_WALL_S)
 endef
 
 # ROUTER
