@@ -50,7 +50,7 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-.PHONY: all ci lint test elab model formal formal-full coverage mutants synth equiv equiv-pnr equiv-pnr-synth equiv-units gls pnr pnr-report tools clean
+.PHONY: all ci lint test elab model formal formal-full coverage mutants synth equiv equiv-pnr equiv-pnr-synth gls pnr pnr-report tools clean
 
 all: ci
 
@@ -265,10 +265,12 @@ synth: check-flow-home
 	@cat $(SYNTH_DIR)/summary.txt
 
 # EQUIVALENCE
-# make equiv proves the full-size netlist of make synth against the RTL. make equiv-pnr proves the
-# routed netlist of the reduced build, which the flow of make pnr leaves in PNR_FLOW_DIR, and
-# make equiv-pnr-synth the synthesized netlist that the flow starts from. The stages of that
-# synthesis guide both.
+# make equiv proves the full-size netlist of make synth against the RTL, flat. The reduced build
+# keeps the units of PNR_UNITS as modules from synthesis through the layout, and make equiv-pnr
+# proves each module of the routed netlist that the flow of make pnr leaves in PNR_FLOW_DIR
+# against its RTL, with the modules below it as black boxes on both sides, so that the proofs of
+# the upper modules cover the wiring between the units. make equiv-pnr-synth does the same for the
+# synthesized netlist that the flow starts from. Each fails on a module without a proof.
 PNR_SYNTH_DIR ?= $(PNR_DIR)/synth
 PNR_FLOW_DIR ?= $(PNR_DIR)/flow
 PNR_ROUTED ?= $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base/6_final.v
@@ -277,36 +279,10 @@ equiv: check-flow-home
 	$(call equiv_command,$(TOP),$(FULL_LIST),$(SYNTH_DIR)/$(TOP).v,$(SYNTH_DIR)/stages,$(EQUIV_DIR)/full)
 
 equiv-pnr-synth: check-flow-home
-	$(call equiv_command,$(TOP),$(PNR_LIST),$(PNR_SYNTH_DIR)/$(TOP).v,$(PNR_SYNTH_DIR)/stages,$(EQUIV_DIR)/pnr-synth)
+	$(call equiv_units_command,$(TOP),$(PNR_LIST),$(PNR_SYNTH_DIR)/$(TOP).v,$(EQUIV_DIR)/pnr-synth)
 
 equiv-pnr: check-flow-home
-	$(call equiv_command,$(TOP),$(PNR_LIST),$(PNR_ROUTED),$(PNR_SYNTH_DIR)/stages,$(EQUIV_DIR)/pnr)
-
-# Each unit of the reduced build is synthesized on its own, with its default parameters, and its
-# netlist proved against its RTL. This is no proof of the netlist of make pnr, which is flat.
-EQUIV_UNITS ?= amp_csr amp_publisher amp_lane_checker amp_sequencer amp_instrument_ctrl \
-  amp_order_directory amp_order_store amp_price_ladder amp_match_core
-
-equiv-units: check-flow-home
-	@$(MAKE) --no-print-directory -k $(addprefix equiv-unit-,$(EQUIV_UNITS)); \
-	for unit in $(EQUIV_UNITS); do \
-	  echo "$$unit: $$(cat $(EQUIV_DIR)/unit-$$unit/verdict 2>/dev/null || echo 'not run')"; \
-	done; \
-	! grep -L '^proved' $(foreach unit,$(EQUIV_UNITS),$(EQUIV_DIR)/unit-$(unit)/verdict) 2>&1 | grep -q .
-
-equiv-unit-%: check-flow-home
-	@rm -f $(EQUIV_DIR)/unit-$*/verdict $(EQUIV_DIR)/unit-$*/job/report.json
-	$(call synth_command,$*,$(PNR_LIST),$(SYNTH_SDC),$(EQUIV_DIR)/unit-$*/synth)
-	-@$(MAKE) --no-print-directory equiv-unit-job-$* > $(EQUIV_DIR)/unit-$*/equiv.log 2>&1
-	@code=$$(sed -n 's/.*"exit_code":\([0-9]*\).*/\1/p' $(EQUIV_DIR)/unit-$*/job/report.json 2>/dev/null | head -n 1); \
-	case "$$code" in \
-	  0) echo proved ;; 1) echo differed ;; 2) echo "no answer" ;; *) echo "failed to run" ;; \
-	esac > $(EQUIV_DIR)/unit-$*/verdict; \
-	echo "$*: $$(cat $(EQUIV_DIR)/unit-$*/verdict) (see $(EQUIV_DIR)/unit-$*/equiv.log)"; \
-	[ "$$code" = 0 ]
-
-equiv-unit-job-%:
-	$(call equiv_command,$*,$(PNR_LIST),$(EQUIV_DIR)/unit-$*/synth/$*.v,$(EQUIV_DIR)/unit-$*/synth/stages,$(EQUIV_DIR)/unit-$*/job)
+	$(call equiv_units_command,$(TOP),$(PNR_LIST),$(PNR_ROUTED),$(EQUIV_DIR)/pnr)
 
 # GATE-LEVEL SIMULATION
 # The engine is synthesized at proof size, where its RAMs are flops, and the netlist takes the
@@ -347,18 +323,24 @@ gls-%:
 	@dv/run_test.sh $* $(GLS_DIR)/$*.log '$(call gls_command,$($*_TOP),$(GLS_DIR)/tb.f,$($*_ARGS))'
 
 gls-top: check-flow-home
-	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(GLS_TOP_DIR)/synth,no)
+	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(GLS_TOP_DIR)/synth,no,$(PNR_UNITS))
 	@$(call gls_file_list,$(PNR_LIST),$(GLS_MACRO_MODELS) $(GLS_TOP_DIR)/synth/$(TOP).v,$($(GLS_TOP_TEST)_F),$(GLS_TOP_DIR)/tb.f)
 	@dv/run_test.sh $(GLS_TOP_TEST) $(GLS_TOP_DIR)/$(GLS_TOP_TEST).log \
 	  '$(call gls_command,$($(GLS_TOP_TEST)_TOP),$(GLS_TOP_DIR)/tb.f,$($(GLS_TOP_TEST)_ARGS))' | sed 's/^/gls-top: /'; \
 	  [ "$$(cat $(GLS_TOP_DIR)/$(GLS_TOP_TEST).log.result)" = PASS ]
 
 # LAYOUT
-# The reduced build is synthesized first, and the flow starts from that netlist.
+# The reduced build is synthesized first, and the flow starts from that netlist. The units below
+# stay modules with the ports of their text, and the flow keeps them (OPENROAD_HIERARCHICAL).
 PNR_TARGET ?= finish
+PNR_UNITS := amp_reset_sync amp_lane_checker amp_sequencer amp_engine amp_publisher amp_csr \
+  amp_instrument_ctrl amp_order_directory amp_order_store amp_price_ladder amp_match_core \
+  amp_core_issue amp_core_stage_lookup amp_mrt amp_core_stage_update amp_mrt_wheel amp_core_hc \
+  amp_core_walk amp_core_fill amp_auction_uncross amp_core_schedule amp_core_queues \
+  amp_core_report amp_core_status
 
 pnr: check-flow-home
-	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(PNR_DIR)/synth)
+	$(call synth_command,$(TOP),$(PNR_LIST),$(SYNTH_SDC),$(PNR_DIR)/synth,no,$(PNR_UNITS))
 	@mkdir -p $(PNR_DIR)/flow
 	$(call pnr_command,$(abspath $(PNR_CONFIG)),$(abspath $(PNR_DIR)/synth/$(TOP).v),$(abspath $(PNR_DIR)/flow),$(PNR_TARGET))
 	@$(MAKE) --no-print-directory pnr-report

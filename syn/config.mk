@@ -21,3 +21,7 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 10 10
 
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_report.tcl
+
+# Units stay modules of the netlist through the layout, so that each can be proved on its own
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
