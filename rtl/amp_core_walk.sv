@@ -557,6 +557,6 @@ module amp_core_walk
 
   logic unused_ok;
 
-  assign unused_ok = &{1'b0, stab_rd_data.open, stab_rd_data.tail};
+  assign unused_ok = &{1'b0, stab_rd_data.tail};
 
 endmodule

@@ -426,7 +426,6 @@ package amp_pkg;
 
   // engine session table entry
   typedef struct packed {
-    logic        open;
     handle_ptr_t head;
     handle_ptr_t tail;
     count_t      count;

@@ -466,7 +466,6 @@ module amp_store_session
         end else begin
           read_write.lane_data.open_flags = cur_lane.open_flags & ~lane_flag_of(read_flag_index);
         end
-        read_write.stab_data.fields.open = (read_req_q.op == SESS_OPEN);
       end
     endcase
   end

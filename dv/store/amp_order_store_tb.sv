@@ -302,7 +302,6 @@ module amp_order_store_tb;
   function automatic session_entry_t model_entry(int unsigned s);
     session_entry_t entry;
     entry = '0;
-    entry.open = model_open[s];
     entry.count = count_t'(session_list[s].size());
     if (session_list[s].size() != 0) begin
       entry.head = '{valid: 1'b1, handle: handle_t'(session_list[s][0])};
@@ -335,8 +334,7 @@ module amp_order_store_tb;
     end
     if (expect_entry_q) begin
       read_checks++;
-      if (stab_rd_data.open != expected_entry_q.open ||
-          stab_rd_data.count != expected_entry_q.count ||
+      if (stab_rd_data.count != expected_entry_q.count ||
           !same_ptr(
               stab_rd_data.head, expected_entry_q.head
           ) || !same_ptr(
