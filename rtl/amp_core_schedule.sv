@@ -122,6 +122,7 @@ module amp_core_schedule
     output logic              ptr_en,
     output logic              ptr_we,
     output level_addr_t       ptr_addr,
+    output level_addr_t       ptr_rd_addr,  // ptr_addr of reads only
     output level_ptr_t        ptr_wdata,
     output logic              agg_en,
     output logic              agg_we,
@@ -236,6 +237,10 @@ module amp_core_schedule
               : loop_level_wr_en   ? loop_level_wr_addr
               : walk_level_rd_en   ? walk_level_rd_addr : loop_level_rd_addr;
     ptr_wdata = update_level_wr_en ? update_ptr_wdata : loop_ptr_wdata;
+
+    // read address without the writes, for the ladder's occupied flag
+    ptr_rd_addr = lookup_level_rd_en ? lookup_level_rd_addr
+                : walk_level_rd_en   ? walk_level_rd_addr : loop_level_rd_addr;
 
     agg_en = ptr_en;
     agg_we = ptr_we;

@@ -111,6 +111,7 @@ module amp_engine
   logic                                    core_ladder_ptr_en;
   logic                                    core_ladder_ptr_we;
   level_addr_t                             core_ladder_ptr_addr;
+  level_addr_t                             core_ladder_ptr_rd_addr;
   level_ptr_t                              core_ladder_ptr_wdata;
   level_ptr_t                              ladder_core_ptr_rdata;
   logic                                    ladder_core_ptr_rd_occupied;
@@ -245,6 +246,7 @@ module amp_engine
       .ptr_en           (core_ladder_ptr_en),
       .ptr_we           (core_ladder_ptr_we),
       .ptr_addr         (core_ladder_ptr_addr),
+      .ptr_rd_addr      (core_ladder_ptr_rd_addr),
       .ptr_wdata        (core_ladder_ptr_wdata),
       .ptr_rdata        (ladder_core_ptr_rdata),
       .ptr_rd_occupied  (ladder_core_ptr_rd_occupied),
@@ -354,6 +356,7 @@ module amp_engine
       .ptr_en           (core_ladder_ptr_en),
       .ptr_we           (core_ladder_ptr_we),
       .ptr_addr         (core_ladder_ptr_addr),
+      .ptr_rd_addr      (core_ladder_ptr_rd_addr),
       .ptr_wdata        (core_ladder_ptr_wdata),
       .ptr_rdata        (ladder_core_ptr_rdata),
       .ptr_rd_occupied  (ladder_core_ptr_rd_occupied),

@@ -8,6 +8,7 @@ module amp_price_ladder
     input  logic                                    ptr_en,
     input  logic                                    ptr_we,
     input  level_addr_t                             ptr_addr,
+    input  level_addr_t                             ptr_rd_addr,  // ptr_addr of reads
     input  level_ptr_t                              ptr_wdata,
     output level_ptr_t                              ptr_rdata,
     output logic                                    ptr_rd_occupied,
@@ -149,6 +150,8 @@ module amp_price_ladder
   // A copy of the words of its own, because a pointer read may come in any
   // cycle. The word written in the cycle of the read is forwarded a cycle
   // later, so the flag covers every set or clear accepted before the read.
+  // The copy reads at ptr_rd_addr, which leaves out the level writes, to keep
+  // the stage-6 write decode off the path into the copy's live bits.
   occ_addr_t  flag_addr;
   occ_addr_t  flag_addr_q;
   level_t     flag_level;
@@ -156,9 +159,9 @@ module amp_price_ladder
   occ_word_t  flag_word_data;
   logic       flag_occupied;
 
-  assign flag_level = level_t'(ptr_addr);
+  assign flag_level = level_t'(ptr_rd_addr);
   assign flag_addr = occ_addr_of(
-      instr_t'(ptr_addr >> (LevelWidth + 1)), ptr_addr[LevelWidth], word_of(flag_level)
+      instr_t'(ptr_rd_addr >> (LevelWidth + 1)), ptr_rd_addr[LevelWidth], word_of(flag_level)
   );
 
   amp_ram_1r1w #(

@@ -15,6 +15,7 @@ module amp_price_ladder_tb;
   logic                                    ptr_en = 1'b0;
   logic                                    ptr_we = 1'b0;
   level_addr_t                             ptr_addr = '0;
+  level_addr_t                             ptr_rd_addr;
   level_ptr_t                              ptr_wdata = '0;
   level_ptr_t                              ptr_rdata;
   logic                                    ptr_rd_occupied;
@@ -45,12 +46,16 @@ module amp_price_ladder_tb;
 
   always #1.25 clk = !clk;
 
+  // outside reads the address is a don't-care, so another one is driven there
+  assign ptr_rd_addr = ptr_en && !ptr_we ? ptr_addr : ~ptr_addr;
+
   amp_price_ladder dut (
       .clk(clk),
       .rst_n(rst_n),
       .ptr_en(ptr_en),
       .ptr_we(ptr_we),
       .ptr_addr(ptr_addr),
+      .ptr_rd_addr(ptr_rd_addr),
       .ptr_wdata(ptr_wdata),
       .ptr_rdata(ptr_rdata),
       .ptr_rd_occupied(ptr_rd_occupied),
