@@ -8,6 +8,7 @@ module amp_price_ladder_sva
     input logic                             ptr_en,
     input logic                             ptr_we,
     input level_addr_t                      ptr_addr,
+    input level_addr_t                      ptr_rd_addr,
     input logic                             ptr_rd_occupied,
     input logic                             occ_valid,
     input logic                             occ_ready,
@@ -113,6 +114,10 @@ module amp_price_ladder_sva
   // READS
   // ---------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ptr_en && !ptr_we |-> ptr_rd_addr == ptr_addr)
+  else $error("%m: read address %0h differs from the pointer address %0h", ptr_rd_addr, ptr_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && flag_valid_q[1] |-> ptr_rd_occupied == flag_expected_q[1])
   else $error("%m: occupied flag %0b, expected %0b", ptr_rd_occupied, flag_expected_q[1]);
 
@@ -155,6 +160,7 @@ bind amp_price_ladder amp_price_ladder_sva u_amp_price_ladder_sva (
     .ptr_en(ptr_en),
     .ptr_we(ptr_we),
     .ptr_addr(ptr_addr),
+    .ptr_rd_addr(ptr_rd_addr),
     .ptr_rd_occupied(ptr_rd_occupied),
     .occ_valid(occ_valid),
     .occ_ready(occ_ready),
