@@ -396,10 +396,25 @@ module amp_core_stage_update
   // ---------------------------------------------------------------------------
   // LEVEL WRITES
   // ---------------------------------------------------------------------------
-  // New level in stage 6, old level in stage 7.
+  // New level in stage 6, old level in stage 7. Whether stage 6 writes is
+  // registered, from the stage-5 action or from the fill loop's result, since
+  // the decode from event_6 reached every level RAM tile too late. The write
+  // leaves out advance, which is always high while new_write_q is set.
   logic go_6;
+  logic new_write_q;  // the event in stage 6 writes its new level
 
   assign go_6 = valid_q[0] && advance;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      new_write_q <= decided_event.action == ACT_REST || decided_event.action == ACT_MOVE ||
+                     decided_event.action == ACT_REQUEUE || decided_event.action == ACT_KEEP;
+    end else if (fill_done) begin
+      new_write_q <= fill_result.leaves != '0 && !fill_result.stopped &&
+                     (event_q[0].action == ACT_FILL_REPLACE ||
+                      (!fill_result.killed && event_q[0].vev.ev.msg.order_type == ORD_LIMIT));
+    end
+  end
 
   always_comb begin
     level_wr_en    = 1'b0;
@@ -408,7 +423,7 @@ module amp_core_stage_update
     ptr_wdata      = '0;
     agg_wdata      = '0;
     mrt_wdata      = '0;
-    if (go_6 && (rest_new || move || requeue || keep)) begin
+    if (valid_q[0] && new_write_q) begin
       level_wr_en = 1'b1;
       level_wr_event = event_6;
       level_wr_addr =
