@@ -104,8 +104,11 @@ endef
 # The flow's make runs with -j1. Some of its files (2_1_floorplan.sdc) have no rule of their
 # own and appear only beside a stage's database, so a parallel make asks for them too early.
 # The router takes NUM_CORES instead.
+# PNR_KEEP_MODULES=1 has laypnr keep the ports of the modules under the flow's hierarchical mode.
+# Without it, the repairs ran new nets through 2,905 new ports across the module borders, and
+# the modules of the routed netlist no longer had the ports of their RTL.
 ROUTER = $(shell command -v laypnr)
-pnr_command = $(MAKE) -j1 -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+pnr_command = PNR_KEEP_MODULES=1 $(MAKE) -j1 -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
   OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(JOBS) $(4)
 
 # TOOL CHECK
