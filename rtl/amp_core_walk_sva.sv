@@ -1,4 +1,4 @@
-// Bound checks of amp_core_walk: handshakes, grants and the link read-ahead rule.
+// Bound checks of amp_core_walk: handshakes, grants, link read-ahead and the levels it reads.
 `ifndef SYNTHESIS
 module amp_core_walk_sva
   import amp_pkg::*;
@@ -21,6 +21,8 @@ module amp_core_walk_sva
     input logic     search_valid,
     input logic     level_rd_gnt,
     input logic     level_rd_en,
+    input count_t   level_count,
+    input logic     ptr_rd_occupied,
     input logic     lnext_rd_gnt,
     input logic     lnext_rd_en,
     input handle_t  lnext_rd_addr
@@ -29,10 +31,11 @@ module amp_core_walk_sva
   // ---------------------------------------------------------------------------
   // SHADOW STATE
   // ---------------------------------------------------------------------------
-  logic    taken_valid_q;  // a cancel of this walk has been taken
-  handle_t taken_handle_q;
-  logic    accept;
-  logic    take;
+  logic          taken_valid_q;  // a cancel of this walk has been taken
+  handle_t       taken_handle_q;
+  logic          accept;
+  logic          take;
+  logic    [1:0] level_read_q;  // level reads whose data arrives in one and in two cycles
 
   assign accept = cmd_valid && cmd_ready;
   assign take   = hc_valid && hc_ready;
@@ -44,6 +47,14 @@ module amp_core_walk_sva
       taken_valid_q <= 1'b0;
     end else if (take) begin
       taken_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_read_q <= '0;
+    end else begin
+      level_read_q <= {level_read_q[0], level_rd_en};
     end
   end
 
@@ -111,6 +122,14 @@ module amp_core_walk_sva
       rst_n && busy && taken_valid_q && lnext_rd_en |-> lnext_rd_addr != taken_handle_q)
   else $error("%m: level link of taken order %0d read", taken_handle_q);
 
+  // A walk reads the best level of a side, or the next level found by a search
+  // strictly behind the one it walks. Its own cancels touch only levels it has
+  // already read, and no other event enters while it runs, so every level read
+  // still holds orders.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && level_read_q[1] |-> ptr_rd_occupied && level_count != '0)
+  else $error("%m: level read with no orders");
+
 endmodule
 
 bind amp_core_walk amp_core_walk_sva u_amp_core_walk_sva (
@@ -131,6 +150,8 @@ bind amp_core_walk amp_core_walk_sva u_amp_core_walk_sva (
     .search_valid(search_valid),
     .level_rd_gnt(level_rd_gnt),
     .level_rd_en(level_rd_en),
+    .level_count(ptr_rdata.count),
+    .ptr_rd_occupied(ptr_rd_occupied),
     .lnext_rd_gnt(lnext_rd_gnt),
     .lnext_rd_en(lnext_rd_en),
     .lnext_rd_addr(lnext_rd_addr)

@@ -1,4 +1,4 @@
-// Bound checker of the match core: handshakes, the port schedule and the level bitmap invariant.
+// Bound checker of the match core: handshakes, port schedule, occupancy in flight and level bitmap.
 `ifndef SYNTHESIS
 module amp_match_core_sva
   import amp_pkg::*;
@@ -63,6 +63,12 @@ module amp_match_core_sva
     input logic uncross_sess_push,
     input logic uncross_free_push,
     input logic uncross_occ_push,
+
+    // occupancy in flight and the uncross start
+    input logic [NumInstruments-1:0] best_busy,
+    input logic [NumInstruments-1:0] occ_pending,
+    input logic                      uncross_start,
+    input logic                      uncross_settled,
 
     // order and level writes for the bitmap shadow
     input logic        rec_en,
@@ -201,6 +207,18 @@ module amp_match_core_sva
     (update_occ_push || fill_occ_push || uncross_occ_push) |-> occ_in_ready && $onehot(
       {update_occ_push, fill_occ_push, uncross_occ_push}
   ));
+
+  // ---------------------------------------------------------------------------
+  // OCCUPANCY IN FLIGHT
+  // ---------------------------------------------------------------------------
+  // An instrument stays pending until a cycle after the best-price search of
+  // its last request, and the uncross starts only with nothing pending, so its
+  // first check always finds the book settled.
+  a_best_search_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (best_busy & ~occ_pending) == '0);
+
+  a_uncross_starts_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) uncross_start |=> uncross_settled);
 
   // ---------------------------------------------------------------------------
   // LEVEL BITMAP
@@ -389,6 +407,10 @@ bind amp_match_core amp_match_core_sva u_amp_match_core_sva (
     .uncross_sess_push(uncross_sess_push),
     .uncross_free_push(uncross_free_push),
     .uncross_occ_push(uncross_occ_push),
+    .best_busy(best_busy),
+    .occ_pending(occ_pending),
+    .uncross_start(uncross_start),
+    .uncross_settled(uncross_settled_q),
     .rec_en(rec_en),
     .rec_we(rec_we),
     .rec_addr(rec_addr),
