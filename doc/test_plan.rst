@@ -57,7 +57,7 @@ Areas
        after reset and in the cycle a best-level clear rewrites the best price
        (``ladder_hazards``)
    * - match core and book
-     - ``book_*`` (85), ``core_*`` (5)
+     - ``book_*`` (86), ``core_*`` (5)
      - every order type, partial and multi-level fills, replace variants, MRT at
        and one nanosecond before the dwell and across the bucket-stamp wrap,
        DR-2, DR-3, DR-4, DR-7, hazards between back-to-back events, a crossing
@@ -85,7 +85,8 @@ Areas
        lane, with late deferred cancels reporting the keys they were deferred
        under (``book_walk_keys``); the third-review cases
        (``book_review_*``, each also under backpressure); DR-5, every uncross
-       price rule and the uncross time (``book_auction_*``). The ``core_*``
+       price rule, the uncross time and uncrosses asked for right behind an
+       event that moves a best price (``book_auction_*``). The ``core_*``
        tests drive deferred cancels, walks, the cancel stream and 256 dwell
        commits with expected values written by hand.
    * - timer wheel and walker

@@ -3440,6 +3440,55 @@ package amp_book_pkg;
       check_state("uncross time");
     endtask
 
+    // The event just ahead of the state command changes a best price, so the command and its
+    // uncross follow while that change is still on its way through the ladder. The asks at 100
+    // and 105 and the bid at 110 cross before it.
+    task settle_round(int instrument, int kind);
+      longint unsigned c = 'h7000 + 'h10 * instrument;
+      string tag;
+      open_auction(instrument, open_cfg());
+      add(0, 1, instrument, Sell, ORD_LIMIT, c + 1, 100, 10);
+      add(0, 1, instrument, Sell, ORD_LIMIT, c + 2, 105, 5);
+      add(1, 1, instrument, Buy, ORD_LIMIT, c + 3, 110, 20);
+      drain();
+      case (kind)
+        0: begin
+          tag = "best ask cleared";
+          cancel(0, 1, instrument, Sell, c + 1);
+        end
+        1: begin
+          tag = "best bid raised";
+          add(2, 5, instrument, Buy, ORD_LIMIT, c + 4, 120, 5);
+        end
+        2: begin
+          tag = "only bid cancelled";
+          cancel(1, 1, instrument, Buy, c + 3);
+        end
+        3: begin
+          tag = "best ask replaced";
+          replace(0, 1, instrument, Sell, c + 1, 108, 10);
+        end
+        default: begin
+          tag = "other instrument";
+          add(1, 1, NumInstruments - 1, Sell, ORD_LIMIT, c + 5, 500, 1);
+        end
+      endcase
+      tag = $sformatf("%s on instrument %0d", tag, instrument);
+      expect_true(model.crossed(instrument) == (kind != 2), {tag, ": cross ahead of the uncross"});
+      void'(to_continuous(instrument, tag));
+    endtask
+
+    task test_auction_settle();
+      gap_percent = 0;
+      stp_sessions();
+      start_instrument(NumInstruments - 1, open_cfg());
+      for (int round = 0; round < 2; round++) begin
+        ready_percent = (round == 0) ? 100 : 30;
+        for (int kind = 0; kind < 5; kind++) settle_round(5 * round + kind, kind);
+      end
+      check_state("uncross behind a best-price change");
+    endtask
+
     // ===========================================================================
     // REVIEW CASES
     // ===========================================================================
@@ -4475,6 +4524,7 @@ package amp_book_pkg;
         "auction_dr5": test_auction_dr5();
         "auction_rules": test_auction_rules();
         "auction_time": test_auction_time();
+        "auction_settle": test_auction_settle();
         "review_bucket": test_review_bucket();
         "review_bucket_full": test_review_bucket_full();
         "review_reuse": test_review_reuse();

@@ -260,6 +260,11 @@ book_auction_time_TOP  := amp_book_tb
 book_auction_time_F    := dv/book/book_tb.f
 book_auction_time_ARGS := +seed=45 +test=auction_time
 
+TESTS += book_auction_settle
+book_auction_settle_TOP  := amp_book_tb
+book_auction_settle_F    := dv/book/book_tb.f
+book_auction_settle_ARGS := +seed=49 +test=auction_settle
+
 # The non-crossing mix of book_throughput over fewer instruments
 define book_throughput_test
 TESTS += book_throughput_$(1)
