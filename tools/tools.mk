@@ -104,11 +104,15 @@ endef
 # The flow's make runs with -j1. Some of its files (2_1_floorplan.sdc) have no rule of their
 # own and appear only beside a stage's database, so a parallel make asks for them too early.
 # The router takes NUM_CORES instead.
-# PNR_KEEP_MODULES=1 has laypnr keep the ports of the modules under the flow's hierarchical mode.
-# Without it, the repairs ran new nets through 2,905 new ports across the module borders, and
-# the modules of the routed netlist no longer had the ports of their RTL.
+# keep_module_ports.tcl goes in before every stage of the flow. Without it, the repairs of the
+# hierarchical layout ran new nets through 2,905 new ports across the module borders, and the
+# routed modules no longer had the ports of their RTL.
 ROUTER = $(shell command -v laypnr)
-pnr_command = PNR_KEEP_MODULES=1 $(MAKE) -j1 -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+PNR_STAGES = FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE \
+  RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL \
+  DENSITY_FILL FINAL_REPORT
+PNR_HOOKS = $(foreach stage,$(PNR_STAGES),PRE_$(stage)_TCL=$(abspath tools/keep_module_ports.tcl))
+pnr_command = $(MAKE) -j1 -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) $(PNR_HOOKS) \
   OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(JOBS) $(4)
 
 # TOOL CHECK
