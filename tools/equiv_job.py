@@ -20,6 +20,8 @@ def parse_args():
     parser.add_argument("--netlist", required=True, help="netlist to prove")
     parser.add_argument("--top", required=True)
     parser.add_argument("--netlist-top", help="top module of the netlist, if it differs from --top")
+    parser.add_argument("--ref-extra", nargs="*", default=[], help="more files of the reference")
+    parser.add_argument("--netlist-extra", nargs="*", default=[], help="more files of the netlist")
     parser.add_argument("--lib", nargs="+", default=[], help="cell libraries")
     parser.add_argument("--macro-lib", nargs="*", default=[], help="macro libraries, compared at their pins")
     parser.add_argument("--clock", nargs="*", default=["clk"], help="clocks, none for a module without one")
@@ -38,8 +40,7 @@ def liberty_outputs(paths):
     """Output pins and buses of each cell of the macro libraries, with their widths."""
     outputs = {}
     for path in paths:
-        with open(path) as handle:
-            text = handle.read()
+        text = read_text(path)
         widths = {match.group(1): int(match.group(2)) for match in
                   re.finditer(r"\btype\s*\(\s*\"?(\w+)\"?\s*\)\s*\{[^{}]*?bit_width\s*:\s*(\d+)", text)}
         for cell in re.finditer(r"\bcell\s*\(\s*\"?(\w+)\"?\s*\)", text):
@@ -210,10 +211,16 @@ def main():
             print(f"equiv_job: stages left out of the ladder in {folder}: {' '.join(left_out)}")
         hints.append(os.path.relpath(target, work))
 
+    extras = {"ref": [], "net": []}
+    for side, paths in (("ref", args.ref_extra), ("net", args.netlist_extra)):
+        for index, path in enumerate(paths):
+            target = os.path.join(inputs, f"{side}_extra{index}.v")
+            shutil.copy(path, target)
+            extras[side].append(f"'in/{side}_extra{index}.v'")
     lines = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
+        "  - [" + ", ".join(["'in/ref.v'"] + extras["ref"] + ["'in/ref.v.boxes'"]) + "]",
+        "  - [" + ", ".join(["'in/net.v'"] + extras["net"] + ["'in/ref.v.boxes'"]) + "]",
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.netlist_top or args.top}'",
         f"liberty_files: {quoted_list(args.lib + args.macro_lib)}",

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import functools
 import json
 import os
 import re
@@ -34,6 +35,8 @@ def parse_args():
     parser.add_argument("--jobs", type=int, default=1, help="proofs run side by side")
     parser.add_argument("--wall", type=int, default=1800, help="budget of each proof in seconds")
     parser.add_argument("--only", nargs="*", default=[], help="modules of the netlist to prove")
+    parser.add_argument("--synthesized", help="netlist of synthesis that the layout started from, "
+                        "which shows the driver of a module input that the layout left undriven")
     return parser.parse_args()
 
 
@@ -113,10 +116,12 @@ def renamed_instances(text, names):
 
 def prove(args, name, folder):
     job = os.path.join(folder, "job")
+    wrapped = os.path.exists(os.path.join(folder, "cut_ref.v"))
+    top = f"{rtl_name(name)}_cut" if wrapped else rtl_name(name)
     command = [sys.executable, os.path.join(os.path.dirname(__file__), "equiv_job.py"),
                "--work", job, "--ref", os.path.join(folder, "ref.v"),
-               "--netlist", os.path.join(folder, "net.v"), "--top", rtl_name(name),
-               "--netlist-top", name.lstrip("\\"),
+               "--netlist", os.path.join(folder, "net.v"), "--top", top,
+               "--netlist-top", top if wrapped else name.lstrip("\\"),
                "--lib", *args.lib, "--macro-lib", *args.macro_lib,
                "--control-rule", args.control_rule,
                "--threads", str(args.threads), "--wall", str(args.wall)]
@@ -127,6 +132,9 @@ def prove(args, name, folder):
     resets = [word for word in args.reset if word.split("=")[0] in ports]
     if resets:
         command += ["--reset", *resets]
+    if wrapped:
+        command += ["--ref-extra", os.path.join(folder, "cut_ref.v"),
+                    "--netlist-extra", os.path.join(folder, "cut_net.v")]
     command += ["--clock", *[clock for clock in args.clock if clock in ports]]
     log_path = os.path.join(folder, "equiv.log")
     with open(log_path, "w") as log:
@@ -135,17 +143,249 @@ def prove(args, name, folder):
             status = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=job, stdout=log,
                                     stderr=subprocess.STDOUT).returncode
     code = None
+    wall = None
     try:
         with open(os.path.join(job, "report.json")) as handle:
-            code = json.load(handle).get("exit_code")
-    except (OSError, ValueError):
+            report = json.load(handle)
+        code = report.get("exit_code")
+        wall = report.get("resources", {}).get("wall_s")
+    except (OSError, ValueError, AttributeError):
         pass
+    # Only a report and an exit status that agree count.
     verdict = {0: "proved", 1: "differed", 2: "no answer"}.get(code, "failed to run")
-    if code is None or code != status:
-        verdict = "failed to run" if code is None else verdict
+    if code != status:
+        verdict = "failed to run"
     with open(os.path.join(folder, "verdict"), "w") as handle:
         handle.write(verdict + "\n")
-    return name, verdict
+    return name, verdict, wall
+
+
+NAME = r"\\\S+|[A-Za-z_][A-Za-z0-9_$]*"
+DECLARATION = re.compile(r"^\s*(input|output|inout|wire)\s+(?:\[(\d+):(\d+)\]\s+)?(" + NAME + r")\s*;", re.M)
+
+
+@functools.lru_cache(maxsize=None)
+def declarations(text):
+    """Direction or wire, and the bits, of each name that a module declares."""
+    found = {}
+    for kind, high, low, name in DECLARATION.findall(text):
+        name = name.strip()
+        if high:
+            step = -1 if int(high) >= int(low) else 1
+            bits = [f"{name}[{index}]" for index in range(int(high), int(low) + step, step)]
+        else:
+            bits = [name]
+        if kind != "wire" or name not in found:
+            found[name] = (kind, bits)
+    return found
+
+
+def expand(expression, declared):
+    """The bits of a connection, most significant first."""
+    expression = expression.strip()
+    if not expression:
+        return []
+    if expression.startswith("{"):
+        bits = []
+        for item in re.findall(r"\\\S+\s|[^,{}\s][^,{}]*", expression[1:-1]):
+            bits += expand(item, declared)
+        return bits
+    constant = re.fullmatch(r"(\d+)'[bB]([01xz_]+)", expression)
+    if constant:
+        return [f"1'b{bit}" for bit in constant.group(2).replace("_", "")]
+    part = re.fullmatch(r"(" + NAME + r")\s*\[(\d+):(\d+)\]", expression)
+    if part:
+        high, low = int(part.group(2)), int(part.group(3))
+        step = -1 if high >= low else 1
+        return [f"{part.group(1).strip()}[{index}]" for index in range(high, low + step, step)]
+    if expression in declared:
+        return declared[expression][1]
+    return [expression]
+
+
+def connections(text, modules, cell_outputs):
+    """Each instance's pins as lists of bits, and the set of bits that something drives."""
+    declared = declarations(text)
+    pins = {}
+    driven = {bit for kind, bits in declared.values() if kind == "input" for bit in bits}
+    for match in equiv_job.INSTANCE.finditer(text):
+        cell, instance, body = match.groups()
+        instance = instance.lstrip("\\").strip()
+        child = declarations(modules[cell]) if cell in modules else None
+        pins[instance] = {}
+        for pin, net in equiv_job.CONNECTION.findall(body):
+            bits = expand(net, declared)
+            pins[instance][pin] = (cell, bits)
+            if child is not None:
+                if child.get(pin, ("input", []))[0] == "output":
+                    driven.update(bits)
+            elif pin in cell_outputs.get(cell, {}):
+                driven.update(bits)
+    for target in re.findall(r"^\s*assign\s+(.*?)\s*=", text, re.M):
+        driven.update(expand(target, declared))
+    return pins, driven
+
+
+def read_set(name, modules, cell_outputs, memo):
+    """The input bits of a module that anything in it may read.
+
+    A bit counts as read where a cell or an assignment names it, where a kept module below reads
+    the pin it goes to, and everywhere the whole port or a part select of it is named.
+    """
+    if name in memo:
+        return memo[name]
+    text = modules[name]
+    declared = declarations(text)
+    body = DECLARATION.sub("", text.split(";", 1)[1])
+    read = set()
+    for match in equiv_job.INSTANCE.finditer(body):
+        cell, _, connection = match.groups()
+        for pin, net in equiv_job.CONNECTION.findall(connection):
+            bits = expand(net, declared)
+            if cell in modules:
+                if ("ports", cell) not in memo:
+                    memo[("ports", cell)] = declarations(modules[cell])
+                child_bits = memo[("ports", cell)].get(pin, ("", []))[1]
+                child_read = read_set(cell, modules, cell_outputs, memo)
+                read.update(bit for bit, child_bit in zip(bits, child_bits) if child_bit in child_read)
+                if len(bits) != len(child_bits):
+                    read.update(bits)
+            else:
+                read.update(bits)
+    for source in re.findall(r"^\s*assign\s+.*?=\s*(.*?);", body, re.M | re.S):
+        for word in re.findall(r"(?:" + NAME + r")(?:\s*\[\d+(?::\d+)?\])?", source):
+            read.update(expand(word, declared))
+    memo[name] = read
+    return read
+
+
+def bridge_undriven(name, modules, synthesized, cell_outputs):
+    """Assignments for inputs of kept modules that the layout left undriven.
+
+    The writer of the hierarchical layout leaves an input of a kept module without a driver where
+    that module never reads the bit, since only the physical net keeps its driver. The checker
+    refuses such a pin as a compare point. Each one is joined again to the pin that drove it in
+    the synthesized netlist, and only where the module below does not read the bit, so the
+    netlist keeps its function and the proof of the module below still covers the bit.
+    """
+    text = modules[name]
+    pins, driven = connections(text, modules, cell_outputs)
+    if name not in synthesized:
+        return [], []
+    guide_pins, _ = connections(synthesized[name], synthesized, cell_outputs)
+    guide_drivers = {}
+    for instance, by_pin in guide_pins.items():
+        for pin, (cell, bits) in by_pin.items():
+            child = declarations(synthesized[cell]) if cell in synthesized else None
+            if child is not None and child.get(pin, ("input", []))[0] == "output" or \
+                    child is None and pin in cell_outputs.get(cell, {}):
+                for index, bit in enumerate(bits):
+                    guide_drivers[bit] = (instance, pin, index)
+    for kind, bits in declarations(synthesized[name]).values():
+        if kind == "input":
+            for bit in bits:
+                guide_drivers[bit] = (None, bit, 0)
+    assignments, refused = [], []
+    memo = {}
+    for instance, by_pin in pins.items():
+        for pin, (cell, bits) in by_pin.items():
+            if cell not in modules:
+                continue
+            kind, port_bits = declarations(modules[cell]).get(pin, ("", []))
+            if kind != "input":
+                continue
+            for index, bit in enumerate(bits):
+                if bit in driven or bit.startswith("1'b"):
+                    continue
+                where = f"{instance}.{pin} bit {len(bits) - 1 - index}"
+                if len(bits) != len(port_bits):
+                    refused.append(f"{where}: the pin has {len(port_bits)} bits")
+                    continue
+                if port_bits[index] in read_set(cell, modules, cell_outputs, memo):
+                    refused.append(f"{where}: undriven and read")
+                    continue
+                guide = guide_pins.get(instance, {}).get(pin)
+                source = guide_drivers.get(guide[1][index]) if guide else None
+                if source is None:
+                    refused.append(f"{where}: no driver in the synthesized netlist")
+                    continue
+                if source[0] is None:
+                    target = source[1]
+                else:
+                    found = pins.get(source[0], {}).get(source[1])
+                    target = found[1][source[2]] if found else None
+                if target is None or target not in driven:
+                    refused.append(f"{where}: its driver in the synthesized netlist is gone")
+                    continue
+                assignments.append((bit, target, where))
+    return assignments, refused
+
+
+def undriven_outputs(text, modules, cell_outputs):
+    """Output bits of a module that nothing in it drives."""
+    _, driven = connections(text, modules, cell_outputs)
+    return [bit for kind, bits in declarations(text).values() if kind == "output"
+            for bit in bits if bit not in driven]
+
+
+def read_in_parent(parent_text, instance, pin, index, modules, cell_outputs, memo):
+    """Whether anything in the module above reads a bit of an output pin of a kept module."""
+    key = ("uses", id(parent_text))
+    if key not in memo:
+        pins, _ = connections(parent_text, modules, cell_outputs)
+        declared = declarations(parent_text)
+        uses = {}
+        for other, by_pin in pins.items():
+            for other_pin, (cell, bits) in by_pin.items():
+                for place, bit in enumerate(bits):
+                    uses.setdefault(bit, []).append((other, other_pin, cell, place, len(bits)))
+        outputs = {bit for kind, bits in declared.values() if kind == "output" for bit in bits}
+        body = DECLARATION.sub("", parent_text.split(";", 1)[1])
+        assigned = set()
+        for source in re.findall(r"^\s*assign\s+.*?=\s*(.*?);", body, re.M | re.S):
+            for word in re.findall(r"(?:" + NAME + r")(?:\s*\[\d+(?::\d+)?\])?", source):
+                assigned.update(expand(word, declared))
+        memo[key] = (pins, uses, outputs, assigned)
+    pins, uses, outputs, assigned = memo[key]
+    if pin not in pins.get(instance, {}):
+        return False
+    net = pins[instance][pin][1][index]
+    if net in outputs or net in assigned:
+        return True
+    for other, other_pin, cell, place, width in uses.get(net, []):
+        if (other, other_pin) == (instance, pin):
+            continue
+        if cell not in modules:
+            return True
+        child_bits = declarations(modules[cell]).get(other_pin, ("", []))[1]
+        if len(child_bits) != width or child_bits[place] in read_set(cell, modules, cell_outputs, memo):
+            return True
+    return False
+
+
+def cut_wrapper(text, inner, outer, dropped):
+    """A module with the ports of another that passes every output bit on but the dropped ones,
+    which it ties to 0."""
+    declared = declarations(text)
+    header = re.search(r"^\s*module\s+\S+?\s*\((.*?)\);", text, re.S | re.M).group(1)
+    ports = re.findall(NAME, header)
+    lines = [f"module {outer}({', '.join(ports)});"]
+    pins = []
+    for port in ports:
+        kind, bits = declared[port]
+        width = f"[{len(bits) - 1}:0] " if bits[0] != port else ""
+        lines.append(f"  {kind} {width}{port};")
+        if kind == "output":
+            lines.append(f"  wire {width}inner_{port};")
+            pins.append(f".{port}(inner_{port})")
+            items = ["1'b0" if bit in dropped else "inner_" + bit for bit in bits]
+            value = "{" + ", ".join(items) + "}" if width else items[0]
+            lines.append(f"  assign {port} = {value};")
+        else:
+            pins.append(f".{port}({port})")
+    lines.append(f"  {inner} inner ({', '.join(pins)});")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
 
 
 def main():
@@ -158,6 +398,11 @@ def main():
     modules = split_modules(netlist)
     if args.top not in modules:
         sys.exit(f"equiv_units: no module {args.top} in {args.netlist}")
+    synthesized = {}
+    cell_outputs = equiv_job.liberty_outputs(args.lib + args.macro_lib)
+    if args.synthesized:
+        with open(args.synthesized) as handle:
+            synthesized = split_modules(handle.read())
 
     # From the top down, the reference of each module names the parameters of the modules
     # below it, and its instance names pair them with the variants of the netlist.
@@ -184,10 +429,69 @@ def main():
                 sys.exit(f"equiv_units: {cell} stands for two sets of parameters")
             pending.append(cell)
         text = renamed_instances(modules[name], names)
+        if args.synthesized and below:
+            assignments, refused = bridge_undriven(name, modules, synthesized, cell_outputs)
+            for line in refused:
+                print(f"equiv_units: {name}: {line}")
+            if assignments:
+                lines = "".join(f"  assign {bit} = {target};\n" for bit, target, _ in assignments)
+                text = re.sub(r"\bendmodule\b", lines.replace("\\", "\\\\") + "endmodule", text, count=1)
+                with open(os.path.join(folder, "bridged.txt"), "w") as handle:
+                    handle.writelines(f"{where}\t{bit}\t{target}\n" for bit, target, where in assignments)
+                print(f"equiv_units: {name}: {len(assignments)} unread inputs of kept modules joined "
+                      f"to their drivers of synthesis, listed in {name.lstrip(chr(92))}/bridged.txt")
         with open(os.path.join(folder, "net.v"), "w") as handle:
             handle.write(text)
         with open(os.path.join(folder, "unit.txt"), "w") as handle:
             handle.write(f"{name}\t{rtl_name(name)}\t{' '.join(parameters[name])}\n")
+
+    # The layout removes logic whose outputs nothing reads and may change what drives them, and
+    # so leaves some output bits of kept modules undriven or unlike their RTL. Output bits that
+    # nothing in any module above reads are left out of the proof of their module, on both sides.
+    # The proofs of the modules above cover that these bits are unread, since they see each
+    # module below as a box whose pins are paired. An undriven bit that is read fails.
+    places = {}
+    for name in order:
+        for instance, cell in children(modules, name):
+            places.setdefault(cell, []).append((name, instance))
+    memo = {}
+    for name in order:
+        if name == args.top:
+            continue
+        undriven = set(undriven_outputs(modules[name], modules, cell_outputs))
+        ports = declarations(modules[name])
+        dropped = []
+        read = []
+        for port, (kind, bits) in ports.items():
+            if kind != "output":
+                continue
+            for index, bit in enumerate(bits):
+                readers = [parent for parent, instance in places.get(name, [])
+                           if read_in_parent(modules[parent], instance, port, index, modules,
+                                             cell_outputs, memo)]
+                if not readers:
+                    dropped.append(bit)
+                elif bit in undriven:
+                    read.append(f"{bit} (read in {readers[0]})")
+        if read:
+            print(f"equiv_units: {name}: undriven output bits that are read: {', '.join(read[:8])}")
+        if not dropped:
+            continue
+        folder = os.path.join(work, name.lstrip("\\"))
+        with open(os.path.join(folder, "ref.v")) as handle:
+            reference_text = handle.read()
+        outer = f"{rtl_name(name)}_cut"
+        with open(os.path.join(folder, "cut_ref.v"), "w") as handle:
+            handle.write(cut_wrapper(reference_text, rtl_name(name), outer, set(dropped)))
+        with open(os.path.join(folder, "net.v")) as handle:
+            net_text = handle.read()
+        with open(os.path.join(folder, "cut_net.v"), "w") as handle:
+            handle.write(cut_wrapper(net_text, name.lstrip("\\"), outer, set(dropped)))
+        with open(os.path.join(folder, "cut.txt"), "w") as handle:
+            handle.writelines(f"{bit}\t{'undriven' if bit in undriven else 'driven'}\n" for bit in dropped)
+        print(f"equiv_units: {name}: {len(dropped)} output bits that nothing above reads are left out "
+              f"of its proof ({len(undriven & set(dropped))} of them undriven), listed in "
+              f"{name.lstrip(chr(92))}/cut.txt")
 
     chosen = [name for name in order if not args.only or name in args.only or rtl_name(name) in args.only]
     folders = {name: os.path.join(work, rtl_name(name) if name == args.top else name.lstrip("\\"))
@@ -196,15 +500,17 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(prove, args, name, folders[name]) for name in chosen]
         for future in concurrent.futures.as_completed(futures):
-            name, verdict = future.result()
-            verdicts[name] = verdict
+            name, verdict, wall = future.result()
+            verdicts[name] = (verdict, wall)
             print(f"{name}: {verdict}", flush=True)
 
     with open(os.path.join(work, "verdicts.txt"), "w") as handle:
         for name in order:
             if name in verdicts:
-                handle.write(f"{name}\t{verdicts[name]}\n")
-    failed = [name for name, verdict in verdicts.items() if verdict != "proved"]
+                verdict, wall = verdicts[name]
+                seconds = f"{wall:.0f}" if isinstance(wall, (int, float)) else "-"
+                handle.write(f"{name}\t{verdict}\t{seconds}\n")
+    failed = [name for name, (verdict, _) in verdicts.items() if verdict != "proved"]
     print(f"equiv_units: {len(verdicts) - len(failed)} of {len(verdicts)} modules proved")
     sys.exit(1 if failed else 0)
 

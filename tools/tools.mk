@@ -81,12 +81,14 @@ python3 tools/equiv_job.py --work $(5) --ref $(5)/in/ref.v --netlist $(3) --top 
 cd $(5) && eqcheck --config job.yaml
 endef
 
-# $(call equiv_units_command,TOP,FILE_LIST,NETLIST,WORK_DIR)
+# $(call equiv_units_command,TOP,FILE_LIST,NETLIST,WORK_DIR[,SYNTHESIZED])
 # Proves each module of a hierarchical netlist against its RTL with equiv_units.py, which writes
 # one reference per module with the modules below it as black boxes (their parameters from the
 # reference of the module above), and one job per module through equiv_job.py. Each module takes
 # the clocks and resets of the lists that are among its ports. The proofs run two threads each,
 # and as many side by side as JOBS allows. verdicts.txt in WORK_DIR lists the module verdicts.
+# SYNTHESIZED, the netlist that the layout started from, shows the drivers of module inputs that
+# the layout left undriven because nothing reads them.
 EQUIV_UNIT_WALL_S ?= 1800
 EQUIV_UNIT_RESETS ?= rst_n=0 rst_n_async=0
 define equiv_units_command
@@ -95,7 +97,8 @@ python3 tools/equiv_units.py --netlist $(3) --top $(1) --files $(2) --work $(4) 
   --lib $(ASAP7_SLOW_LIBS) --macro-lib $(ASAP7_MACRO_LIBS) \
   --drop-cells $(foreach cell,$(ASAP7_PHYSICAL_CELLS),'$(cell)') --clock $(EQUIV_CLOCKS) \
   --reset $(EQUIV_UNIT_RESETS) --control-rule $(EQUIV_CONTROL_RULE) --threads 2 \
-  --jobs $(shell echo $$(( ($(JOBS) + 1) / 2 ))) --wall $(EQUIV_UNIT_WALL_S)
+  --jobs $(shell echo $$(( ($(JOBS) + 1) / 2 ))) --wall $(EQUIV_UNIT_WALL_S) \
+  $(if $(5),--synthesized $(5))
 endef
 
 # ROUTER
