@@ -270,7 +270,10 @@ synth: check-flow-home
 # proves each module of the routed netlist that the flow of make pnr leaves in PNR_FLOW_DIR
 # against its RTL, with the modules below it as black boxes on both sides, so that the proofs of
 # the upper modules cover the wiring between the units. make equiv-pnr-synth does the same for the
-# synthesized netlist that the flow starts from. Each fails on a module without a proof.
+# synthesized netlist that the flow starts from. Each fails on a module without a proof. For the
+# routed netlist, an input that the layout left undriven is joined to its driver in the
+# synthesized netlist where the module never reads it, and an undriven output bit that the module
+# above never reads is left out of its module's proof.
 PNR_SYNTH_DIR ?= $(PNR_DIR)/synth
 PNR_FLOW_DIR ?= $(PNR_DIR)/flow
 PNR_ROUTED ?= $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base/6_final.v
@@ -282,7 +285,7 @@ equiv-pnr-synth: check-flow-home
 	$(call equiv_units_command,$(TOP),$(PNR_LIST),$(PNR_SYNTH_DIR)/$(TOP).v,$(EQUIV_DIR)/pnr-synth)
 
 equiv-pnr: check-flow-home
-	$(call equiv_units_command,$(TOP),$(PNR_LIST),$(PNR_ROUTED),$(EQUIV_DIR)/pnr)
+	$(call equiv_units_command,$(TOP),$(PNR_LIST),$(PNR_ROUTED),$(EQUIV_DIR)/pnr,$(PNR_SYNTH_DIR)/$(TOP).v)
 
 # GATE-LEVEL SIMULATION
 # The engine is synthesized at proof size, where its RAMs are flops, and the netlist takes the

@@ -20,6 +20,10 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 10 10
 
+# With no margin, the hierarchical layout ended 3 ps short of hold at the fast corner on 20 ends,
+# since hold was repaired on global routes and detailed routing moved it
+export HOLD_SLACK_MARGIN = 20
+
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_report.tcl
 
 # Units stay modules of the netlist through the layout, so that each can be proved on its own
