@@ -127,8 +127,7 @@ def prove(args, name, folder):
                "--threads", str(args.threads), "--wall", str(args.wall)]
     # Each module takes the clocks and resets of the lists that are among its ports.
     with open(os.path.join(folder, "net.v")) as handle:
-        header = re.match(r"\s*module\s+\S+?\s*\((.*?)\);", handle.read(), re.S)
-    ports = set(re.findall(r"[A-Za-z_][A-Za-z0-9_$]*", header.group(1))) if header else set()
+        ports = set(port_names(handle.read()))
     resets = [word for word in args.reset if word.split("=")[0] in ports]
     if resets:
         command += ["--reset", *resets]
@@ -162,6 +161,30 @@ def prove(args, name, folder):
 
 NAME = r"\\\S+|[A-Za-z_][A-Za-z0-9_$]*"
 DECLARATION = re.compile(r"^\s*(input|output|inout|wire)\s+(?:\[(\d+):(\d+)\]\s+)?(" + NAME + r")\s*;", re.M)
+
+
+def module_folder(work, top, name):
+    return os.path.join(work, rtl_name(name) if name == top else name.lstrip("\\"))
+
+
+def port_names(text):
+    """The ports of the first module of a text, in the order of its header."""
+    header = re.search(r"^\s*module\s+\S+?\s*\((.*?)\);", text, re.S | re.M)
+    return re.findall(NAME, header.group(1)) if header else []
+
+
+def body_of(text):
+    """A module without its header and declarations."""
+    return DECLARATION.sub("", text.split(";", 1)[1])
+
+
+def assignment_reads(body, declared):
+    """The bits that the right-hand sides of the assignments of a module body name."""
+    read = set()
+    for source in re.findall(r"^\s*assign\s+.*?=\s*(.*?);", body, re.M | re.S):
+        for word in re.findall(r"(?:" + NAME + r")(?:\s*\[\d+(?::\d+)?\])?", source):
+            read.update(expand(word, declared))
+    return read
 
 
 @functools.lru_cache(maxsize=None)
@@ -236,25 +259,20 @@ def read_set(name, modules, cell_outputs, memo):
         return memo[name]
     text = modules[name]
     declared = declarations(text)
-    body = DECLARATION.sub("", text.split(";", 1)[1])
-    read = set()
+    body = body_of(text)
+    read = assignment_reads(body, declared)
     for match in equiv_job.INSTANCE.finditer(body):
         cell, _, connection = match.groups()
         for pin, net in equiv_job.CONNECTION.findall(connection):
             bits = expand(net, declared)
             if cell in modules:
-                if ("ports", cell) not in memo:
-                    memo[("ports", cell)] = declarations(modules[cell])
-                child_bits = memo[("ports", cell)].get(pin, ("", []))[1]
+                child_bits = declarations(modules[cell]).get(pin, ("", []))[1]
                 child_read = read_set(cell, modules, cell_outputs, memo)
                 read.update(bit for bit, child_bit in zip(bits, child_bits) if child_bit in child_read)
                 if len(bits) != len(child_bits):
                     read.update(bits)
             else:
                 read.update(bits)
-    for source in re.findall(r"^\s*assign\s+.*?=\s*(.*?);", body, re.M | re.S):
-        for word in re.findall(r"(?:" + NAME + r")(?:\s*\[\d+(?::\d+)?\])?", source):
-            read.update(expand(word, declared))
     memo[name] = read
     return read
 
@@ -340,12 +358,7 @@ def read_in_parent(parent_text, instance, pin, index, modules, cell_outputs, mem
                 for place, bit in enumerate(bits):
                     uses.setdefault(bit, []).append((other, other_pin, cell, place, len(bits)))
         outputs = {bit for kind, bits in declared.values() if kind == "output" for bit in bits}
-        body = DECLARATION.sub("", parent_text.split(";", 1)[1])
-        assigned = set()
-        for source in re.findall(r"^\s*assign\s+.*?=\s*(.*?);", body, re.M | re.S):
-            for word in re.findall(r"(?:" + NAME + r")(?:\s*\[\d+(?::\d+)?\])?", source):
-                assigned.update(expand(word, declared))
-        memo[key] = (pins, uses, outputs, assigned)
+        memo[key] = (pins, uses, outputs, assignment_reads(body_of(parent_text), declared))
     pins, uses, outputs, assigned = memo[key]
     if pin not in pins.get(instance, {}):
         return False
@@ -367,8 +380,7 @@ def cut_wrapper(text, inner, outer, dropped):
     """A module with the ports of another that passes every output bit on but the dropped ones,
     which it ties to 0."""
     declared = declarations(text)
-    header = re.search(r"^\s*module\s+\S+?\s*\((.*?)\);", text, re.S | re.M).group(1)
-    ports = re.findall(NAME, header)
+    ports = port_names(text)
     lines = [f"module {outer}({', '.join(ports)});"]
     pins = []
     for port in ports:
@@ -415,7 +427,7 @@ def main():
             continue
         order.append(name)
         below = children(modules, name)
-        folder = os.path.join(work, rtl_name(name) if name == args.top else name.lstrip("\\"))
+        folder = module_folder(work, args.top, name)
         shutil.rmtree(folder, ignore_errors=True)
         placed, notes = reference(args, rtl_name(name), parameters[name],
                                   {rtl_name(cell) for _, cell in below}, folder)
@@ -477,7 +489,7 @@ def main():
             print(f"equiv_units: {name}: undriven output bits that are read: {', '.join(read[:8])}")
         if not dropped:
             continue
-        folder = os.path.join(work, name.lstrip("\\"))
+        folder = module_folder(work, args.top, name)
         with open(os.path.join(folder, "ref.v")) as handle:
             reference_text = handle.read()
         outer = f"{rtl_name(name)}_cut"
@@ -494,11 +506,10 @@ def main():
               f"{name.lstrip(chr(92))}/cut.txt")
 
     chosen = [name for name in order if not args.only or name in args.only or rtl_name(name) in args.only]
-    folders = {name: os.path.join(work, rtl_name(name) if name == args.top else name.lstrip("\\"))
-               for name in chosen}
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(prove, args, name, folders[name]) for name in chosen]
+        futures = [pool.submit(prove, args, name, module_folder(work, args.top, name))
+                   for name in chosen]
         for future in concurrent.futures.as_completed(futures):
             name, verdict, wall = future.result()
             verdicts[name] = (verdict, wall)
