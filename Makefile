@@ -272,8 +272,8 @@ synth: check-flow-home
 # the upper modules cover the wiring between the units. make equiv-pnr-synth does the same for the
 # synthesized netlist that the flow starts from. Each fails on a module without a proof. For the
 # routed netlist, an input that the layout left undriven is joined to its driver in the
-# synthesized netlist where the module never reads it, and an undriven output bit that the module
-# above never reads is left out of its module's proof.
+# synthesized netlist where the module never reads it, and every output bit that no module above
+# reads, driven or not, is left out of its module's proof.
 PNR_SYNTH_DIR ?= $(PNR_DIR)/synth
 PNR_FLOW_DIR ?= $(PNR_DIR)/flow
 PNR_ROUTED ?= $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base/6_final.v
