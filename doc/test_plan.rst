@@ -35,11 +35,12 @@ Areas
        admin and lane-down order, release rate and latency, and one test per
        counterexample of the Murphi models
    * - instrument control
-     - ``instr_*`` (7)
+     - ``instr_*`` (8)
      - every validation reason and boundary, the level index over random bands,
-       commit and bucket-shift statuses, admin events waiting for the book, a
-       live table read in the cycle of a commit, and the call auction states
-       with the uncross hand-off
+       commit and bucket-shift statuses, the whole instrument field of commits
+       refused with BAD_INSTRUMENT (64, 128 and 255, ``instr_commit_refused``),
+       admin events waiting for the book, a live table read in the cycle of a
+       commit, and the call auction states with the uncross hand-off
    * - directory
      - ``dir_*`` (8)
      - random traffic against a map, keys built to collide in both banks, the

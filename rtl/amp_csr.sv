@@ -60,7 +60,7 @@ module amp_csr
     input  logic                                  dir_relocated,
     input  wheel_status_t                         wheel_status,
     input  commit_status_e                        last_commit_status,
-    input  instr_t                                last_commit_instrument,
+    input  instr_field_t                          last_commit_instrument,
     input  bucket_shift_t                         bucket_shift,
     input  trading_state_e                        instr_state           [NumInstruments],
     input  logic           [        NumLanes-1:0] cam_used,

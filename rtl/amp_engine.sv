@@ -26,7 +26,7 @@ module amp_engine
     input  logic           [         3:0] live_rd_field,
     output logic           [        31:0] live_rd_data,
     output commit_status_e                last_commit_status,
-    output instr_t                        last_commit_instrument,
+    output instr_field_t                  last_commit_instrument,
     output bucket_shift_t                 bucket_shift,
     output trading_state_e                instr_state           [NumInstruments],
     output book_count_t                   count,

@@ -47,7 +47,7 @@ module amp_instr_admin
     // results
     output bucket_shift_t                       bucket_shift,
     output commit_status_e                      last_commit_status,
-    output instr_t                              last_commit_instrument
+    output instr_field_t                        last_commit_instrument
 );
 
   typedef enum logic [3:0] {
@@ -423,7 +423,7 @@ module amp_instr_admin
         ST_DECIDE: begin
           status_q               <= commit_status;
           last_commit_status     <= commit_status;
-          last_commit_instrument <= instrument;
+          last_commit_instrument <= cmd_instrument;
           state_q                <= ST_DONE;
         end
         ST_SHIFT_CHECK: begin

@@ -33,7 +33,7 @@ module amp_instrument_ctrl
     output logic [31:0] live_rd_data,
     // status
     output commit_status_e last_commit_status,
-    output instr_t last_commit_instrument,
+    output instr_field_t last_commit_instrument,
     output bucket_shift_t bucket_shift,
     output trading_state_e instr_state[NumInstruments],
     // live settings for walks

@@ -176,7 +176,7 @@ module amp_top
   logic                          pub_engine_out_ready;
   book_out_t                     engine_pub_out;
   commit_status_e                engine_csr_commit_status;
-  instr_t                        engine_csr_commit_instrument;
+  instr_field_t                  engine_csr_commit_instrument;
   trading_state_e                engine_csr_instr_state       [NumInstruments];
   book_count_t                   engine_csr_count;
   logic           [NumLanes-1:0] engine_csr_cam_used;

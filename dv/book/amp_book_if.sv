@@ -17,7 +17,7 @@ interface amp_book_if (
   logic           [         3:0] shadow_rd_field;
   logic           [        31:0] shadow_rd_data;
   commit_status_e                last_commit_status;
-  instr_t                        last_commit_instrument;
+  instr_field_t                  last_commit_instrument;
   bucket_shift_t                 bucket_shift;
   trading_state_e                instr_state            [NumInstruments];
   book_count_t                   count;

@@ -750,7 +750,7 @@ package amp_book_pkg;
     task check_commit_status(int instrument, commit_status_e status);
       drain();
       if (vif.last_commit_status !== status ||
-          (instrument < NumInstruments && vif.last_commit_instrument !== instr_t'(instrument)))
+          vif.last_commit_instrument !== instr_field_t'(instrument))
         mismatch($sformatf(
                  "commit of instrument %0d: last commit status %0d of instrument %0d, expected %s",
                  instrument,

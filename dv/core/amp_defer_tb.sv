@@ -24,7 +24,7 @@ module amp_defer_tb;
   shadow_write_t                 shadow_wr;
   logic           [        31:0] shadow_rd_data;
   commit_status_e                last_commit_status;
-  instr_t                        last_commit_instrument;
+  instr_field_t                  last_commit_instrument;
   bucket_shift_t                 bucket_shift;
   trading_state_e                instr_state            [NumInstruments];
   book_count_t                   count;

@@ -110,7 +110,7 @@ module amp_csr_tb #(
   logic                          dir_relocated;
   wheel_status_t                 wheel_status;
   commit_status_e                last_commit_status;
-  instr_t                        last_commit_instrument;
+  instr_field_t                  last_commit_instrument;
   bucket_shift_t                 bucket_shift;
   trading_state_e                instr_state            [NumInstruments];
   logic           [NumLanes-1:0] cam_used;
@@ -547,7 +547,7 @@ module amp_csr_tb #(
     end
     foreach (instr_state[instrument]) instr_state[instrument] = trading_state_e'(rand32() % 3);
     last_commit_status      = commit_status_e'(rand_range(0, 11));
-    last_commit_instrument  = instr_t'(rand32());
+    last_commit_instrument  = instr_field_t'(rand32());
     bucket_shift            = bucket_shift_t'(rand_range(6, 20));
     cam_used                = rand32();
     live_orders             = count_t'(rand32());

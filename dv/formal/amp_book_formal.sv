@@ -325,7 +325,7 @@ module amp_book_formal
   logic                          dir_relocated;
   wheel_status_t                 wheel_status;
   commit_status_e                last_commit_status;
-  instr_t                        last_commit_instrument;
+  instr_field_t                  last_commit_instrument;
   bucket_shift_t                 bucket_shift;
   trading_state_e                instr_state            [NumInstruments];
   book_count_t                   count;

@@ -35,7 +35,7 @@ module amp_instrument_ctrl_tb;
   logic           [               3:0] live_rd_field;
   logic           [              31:0] live_rd_data;
   commit_status_e                      last_commit_status;
-  instr_t                              last_commit_instrument;
+  instr_field_t                        last_commit_instrument;
   bucket_shift_t                       bucket_shift;
   trading_state_e                      instr_state            [NumInstruments];
   logic                                cfg_rd_en;
@@ -1027,9 +1027,9 @@ module amp_instrument_ctrl_tb;
     int instrument = 1;
     bit commit_done = 1'b0;
     logic [31:0] data_seen[$];
-    instr_t instrument_seen[$];
+    instr_field_t instrument_seen[$];
     int first = -1;
-    if (last_commit_instrument === instr_t'(instrument))
+    if (last_commit_instrument === instr_field_t'(instrument))
       fail("race check needs another instrument");
     stim.add_commit(instrument, cfg, CMT_OK);
     fork
@@ -1050,7 +1050,7 @@ module amp_instrument_ctrl_tb;
       end
     join
     foreach (instrument_seen[i]) begin
-      if (first < 0 && instrument_seen[i] === instr_t'(instrument)) first = i;
+      if (first < 0 && instrument_seen[i] === instr_field_t'(instrument)) first = i;
     end
     if (first < 1 || first + 1 >= data_seen.size()) fail("race check saw no commit");
     for (int i = 0; i <= first; i++) begin
@@ -1251,6 +1251,32 @@ module amp_instrument_ctrl_tb;
     end
   end
 
+  // refused commits of instruments past the table, each after a commit of a real instrument
+  task automatic test_commit_refused();
+    int unsigned refused[3] = '{64, 128, 255};
+    foreach (refused[i]) begin
+      stim.add_config(1, stim.random_cfg());
+      stim.add_admin(ADM_COMMIT, 1);
+      run_items();
+      if (last_commit_instrument !== instr_field_t'(1)) begin
+        fail($sformatf("last commit instrument %0d after a commit of 1", last_commit_instrument));
+      end
+
+      stim.add_admin(ADM_COMMIT, refused[i]);
+      stim.expect_status(CMT_BAD_INSTRUMENT);
+      run_items();
+      if (last_commit_status !== CMT_BAD_INSTRUMENT) begin
+        fail($sformatf(
+             "last commit status %s after a commit of %0d", last_commit_status.name(), refused[i]));
+      end
+      if (last_commit_instrument !== instr_field_t'(refused[i])) begin
+        fail($sformatf(
+             "last commit instrument %0d after a commit of %0d", last_commit_instrument, refused[i]
+             ));
+      end
+    end
+  endtask
+
   // admin events wait for the book: an add right before halt and a tick commit
   task automatic test_ordering();
     instr_cfg_t cfg;
@@ -1432,6 +1458,7 @@ module amp_instrument_ctrl_tb;
         test_level();
       end
       "commit": test_commit();
+      "commit_refused": test_commit_refused();
       "ordering": begin
         test_ordering();
         ready_percent = 100;

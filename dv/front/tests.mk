@@ -72,3 +72,8 @@ TESTS += instr_states
 instr_states_TOP  := amp_instrument_ctrl_tb
 instr_states_F    := dv/front/instr_tb.f
 instr_states_ARGS := +seed=7 +test=states
+
+TESTS += instr_commit_refused
+instr_commit_refused_TOP  := amp_instrument_ctrl_tb
+instr_commit_refused_F    := dv/front/instr_tb.f
+instr_commit_refused_ARGS := +seed=8 +test=commit_refused
