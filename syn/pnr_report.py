@@ -36,12 +36,20 @@ def read_corners(path):
     pattern = re.compile(
         r"^corner (\S+) (setup|hold) worst_ps (\S+) total_ps (\S+) failing_ends (\d+)$"
     )
+    port_pattern = re.compile(
+        r"^corner (\S+) ports input_hold (\S+) output_hold (\S+) "
+        r"input_setup (\S+) output_setup (\S+)$"
+    )
     unrouted = None
     for line in text.splitlines():
         match = pattern.match(line)
+        port_match = port_pattern.match(line)
         if match:
             corner, check, worst, total, ends = match.groups()
             corners.setdefault(corner, {})[check] = (float(worst), float(total), int(ends))
+        elif port_match:
+            corner, *slacks = port_match.groups()
+            corners.setdefault(corner, {})["ports"] = [float(slack) for slack in slacks]
         elif line.startswith("unrouted_nets "):
             unrouted = int(line.split()[1])
         elif line.strip():
@@ -49,7 +57,7 @@ def read_corners(path):
     if not corners:
         raise ReportError(f"{path} has no corner section")
     for corner, checks in corners.items():
-        for check in ("setup", "hold"):
+        for check in ("setup", "hold", "ports"):
             if check not in checks:
                 raise ReportError(f"{path} has no {check} section for corner {corner}")
     if unrouted is None:
@@ -104,6 +112,15 @@ def main(argv):
             print(
                 f"{check:5} {corner:3}           worst {worst:.1f} ps, total {total:.1f} ps, "
                 f"{ends} failing ends"
+            )
+        input_hold, output_hold, input_setup, output_setup = checks["ports"]
+        for check, from_inputs, to_outputs in (
+            ("setup", input_setup, output_setup),
+            ("hold", input_hold, output_hold),
+        ):
+            print(
+                f"{check:5} {corner:3} ports     worst from inputs {from_inputs:.1f} ps, "
+                f"to outputs {to_outputs:.1f} ps"
             )
     print(f"router violations   {violations}")
     print(f"unrouted nets       {unrouted}")
