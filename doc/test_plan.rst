@@ -29,11 +29,13 @@ Areas
        regression and the future bound at and past its limit, line rate,
        backpressure isolation, reset in mid-frame, CRC vectors sealed by zlib
    * - sequencer
-     - ``seq_*`` (28)
+     - ``seq_*`` (30)
      - the (timestamp, rank) merge on random traffic, tie rotation, DR-1,
-       DR-10, DR-11, both timeouts, rejoin and late rejects, time events,
-       admin and lane-down order, release rate and latency, and one test per
-       counterexample of the Murphi models
+       DR-10, DR-11, both timeouts, a lane timeout written in mid-silence as
+       0, raised or lowered below the silence already counted
+       (``seq_timeout_off``, ``seq_timeout_lower``), rejoin and late rejects,
+       time events, admin and lane-down order, release rate and latency, and
+       one test per counterexample of the Murphi models
    * - instrument control
      - ``instr_*`` (8)
      - every validation reason and boundary, the level index over random bands,
@@ -328,7 +330,8 @@ passes.
      - engine and bound
    * - ``seq_dead``
      - a lane silent for longer than its timeout is no longer live, so it
-       leaves the watermark test
+       leaves the watermark test, with a lane timeout that may change in any
+       cycle
      - ``abc pdr``, unbounded
    * - ``seq_order``, task ``backpressure``
      - release order, nothing lost or duplicated, with outputs that stall at
@@ -380,7 +383,8 @@ Sequencer proofs
 
 The sequencer harness drives two lanes with strictly increasing 4-bit
 timestamps, heartbeats among the messages, a hold window of 0 to 2 and free
-admin commands. The stream checker is the one bound into every simulation of
+admin commands. The registers hold still after reset, except the lane timeout
+of ``seq_dead``. The stream checker is the one bound into every simulation of
 the sequencer. The solver picks one message by lane and place, and the checker
 follows it from acceptance to its release or late reject. The place counters
 of the checker stop at their largest value, so that place is never picked.

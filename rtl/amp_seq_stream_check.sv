@@ -165,8 +165,20 @@ module amp_seq_stream_check
   end
 
   // SILENT LANES
-  // A lane that stays silent beyond the timeout must be out of the watermark test.
-  logic [NumLanes-1:0] lane_timeout_ok;
+  // A lane that stays silent beyond the timeout must be out of the watermark test. The sequencer
+  // compares its count with the timeout in force and takes the lane out a cycle later, so the
+  // count is checked here against the timeout of the cycle before, and a timeout of 0 checks
+  // nothing.
+  logic [    NumLanes-1:0] lane_timeout_ok;
+  logic [TimeoutWidth-1:0] timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_q <= '0;
+    end else begin
+      timeout_q <= cfg.lane_timeout;
+    end
+  end
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_silence
     logic [TimeoutWidth:0] silent_q;
@@ -174,8 +186,8 @@ module amp_seq_stream_check
 
     assign silent = init_done && cfg.lane_enable[l] && cfg.lane_timeout != '0 && health[l].live &&
         health[l].level == '0 && !(lane_msg_valid[l] && lane_msg_ready[l]) && !lane_stall[l];
-    assign lane_timeout_ok[l] = !(silent_q > (TimeoutWidth + 1)'(cfg.lane_timeout)) ||
-        !health[l].live;
+    assign lane_timeout_ok[l] = timeout_q == '0 ||
+        !(silent_q > (TimeoutWidth + 1)'(timeout_q)) || !health[l].live;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

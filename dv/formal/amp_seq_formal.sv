@@ -88,7 +88,8 @@ module amp_seq_formal
 
   // ENVIRONMENT
   // Lane checkers hold an offer until it is taken and pass strictly increasing timestamps. The
-  // time bus never falls, and the registers hold still.
+  // time bus never falls, and the registers hold still, except the lane timeout of the dead-lane
+  // proof, which may change in any cycle.
   ts_t           [ NumLanes-1:0] lane_last_q = '0;
   logic          [ NumLanes-1:0] waiting_q = '0;
   lane_msg_t     [ NumLanes-1:0] offered_q;
@@ -99,6 +100,7 @@ module amp_seq_formal
   admin_cmd_t                    adm_q;
   lane_t                         track_lane_q;
   logic          [CountBits-1:0] track_index_q;
+  seq_cfg_t                      cfg_held;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -115,6 +117,13 @@ module amp_seq_formal
     adm_q          <= adm;
     track_lane_q   <= track_lane;
     track_index_q  <= track_index;
+  end
+
+  always_comb begin
+    cfg_held = cfg;
+    if (DeadCheck) begin
+      cfg_held.lane_timeout = cfg_q.lane_timeout;
+    end
   end
 
   always_comb begin
@@ -137,7 +146,7 @@ module amp_seq_formal
     assume (track_index != '1);
     if (settled) begin
       assume (tod >= tod_q);
-      assume (cfg == cfg_q);
+      assume (cfg_held == cfg_q);
       assume (bucket_shift == bucket_shift_q);
       assume (track_lane == track_lane_q);
       assume (track_index == track_index_q);

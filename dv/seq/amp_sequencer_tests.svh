@@ -767,6 +767,8 @@ task automatic run_test(string name);
     "random_timeouts":    test_random_timeouts();
     "idle":               test_idle();
     "lane_enable":        test_lane_enable();
+    "timeout_off":        test_timeout_off();
+    "timeout_lower":      test_timeout_lower();
     default:              fail({"unknown test ", name});
   endcase
 endtask
@@ -817,5 +819,65 @@ task automatic test_lane_enable();
   wait_drained(4000);
   if (released_count(0) != 1) begin
     fail("lane enable: the rejoined lane's message must be released");
+  end
+endtask
+
+// the reset values of the sequencer settings
+task automatic configure_reset_values();
+  configure(64, 4000);
+  cfg.skew_bound           = 32'd1_000_000;
+  cfg.cancel_on_disconnect = '0;
+endtask
+
+task automatic write_timeout(int unsigned timeout);
+  @(negedge clk);
+  cfg.lane_timeout = 32'(timeout);
+endtask
+
+// a timeout of 0 written in mid-silence keeps every lane live, and a timeout written after it
+// counts from zero
+task automatic test_timeout_off();
+  int unsigned write_cycle;
+  configure_reset_values();
+  repeat (300) @(posedge clk);
+  write_timeout(0);
+  repeat (4500) @(posedge clk);
+  for (int unsigned l = 0; l < NumLanes; l++) begin
+    if (!health[l].live) begin
+      fail($sformatf("timeout off: lane %0d not live", l));
+    end
+  end
+  check_no_death();
+  write_timeout(500);
+  write_cycle = cycle;
+  repeat (520) @(posedge clk);
+  for (int unsigned l = 0; l < NumLanes; l++) begin
+    int unsigned delay = death_cycle[l] - write_cycle;
+    if (deaths[l] != 1) begin
+      fail($sformatf("timeout off: lane %0d not declared dead once after the timeout", l));
+    end else if (delay < 500 || delay > 504) begin
+      fail($sformatf("timeout off: lane %0d dead %0d cycles after the write", l, delay));
+    end
+  end
+endtask
+
+// a timeout raised and then lowered below the silence already counted kills every lane at once
+task automatic test_timeout_lower();
+  int unsigned write_cycle;
+  configure_reset_values();
+  repeat (100) @(posedge clk);
+  write_timeout(32'hFFFF_FFFF);
+  repeat (1000) @(posedge clk);
+  check_no_death();
+  write_timeout(400);
+  write_cycle = cycle;
+  repeat (20) @(posedge clk);
+  for (int unsigned l = 0; l < NumLanes; l++) begin
+    int unsigned delay = death_cycle[l] - write_cycle;
+    if (deaths[l] != 1) begin
+      fail($sformatf("timeout lower: lane %0d not declared dead once", l));
+    end else if (delay > 3) begin
+      fail($sformatf("timeout lower: lane %0d dead %0d cycles after the write", l, delay));
+    end
   end
 endtask
