@@ -111,11 +111,11 @@ Areas
        every register's reset value and access, SLVERR cases, doorbells and
        counters, with a clear that meets a pulse on every counter
    * - top level
-     - ``top_*`` (79)
+     - ``top_*`` (85)
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
-       initialization, lane timeout and rejoin counts, the live instrument
-       words after commits, the four measured targets, the throughput mix over
+       initialization, lane timeout and rejoin counts, lane timeout writes, the
+       live instrument words and COMMIT_STATUS after commits, the four measured targets, the throughput mix over
        1, 2 and 4 instruments (``top_perf_throughput_1``, ``_2``, ``_4``),
        deferred cancels (late,
        reused handle, dwell edge, wheel turn, jumps, time events, WHEEL_FULL,
@@ -123,7 +123,8 @@ Areas
        session down and purge in mid-traffic, a call auction beside continuous
        trading, every state transition with and without purge, reset during an
        uncross, and random traffic with defer mode, STP, mass cancels and
-       auctions, with the edges of minimum resting time in the set below
+       auctions, with the edges of minimum resting time and of 64-bit time in
+       the sets below
    * - proofs
      - ``make formal``
      - sequencer release order and dead-lane exclusion at two lanes, the book
@@ -235,6 +236,62 @@ cancel can fall due.
        set the bucket shift, the hold window and long report stalls. With
        buckets of 400 ns or less the run leaves out the state and session
        commands.
+
+Settings and the end of time at the top level
+=============================================
+
+These tests write sequencer settings while lanes are silent, read
+COMMIT_STATUS after commits of every kind, and release messages and time
+events at the end of 64-bit time. Reports and market data are compared with
+the reference model as in every top-level test. The end-of-time tests stop the
+time bus at chosen values, moving it only forward, and stamp every frame
+themselves. A message that is never released ends such a run at its cycle
+watchdog (30,000 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it shows
+   * - ``top_lane_timeout_off``
+     - every lane silent from reset under the reset timeout of 4,000 cycles,
+       and LANE_TIMEOUT written to 0 after 300 cycles. No lane dies and no
+       timeout is counted in the next 12,000 cycles, and traffic on four lanes
+       then matches the model. Rule: a timeout of 0 turns both counters off,
+       from the cycle after the apply cycle.
+   * - ``top_lane_timeout_cut``
+     - every lane silent for 1,000 cycles under a timeout of 0xFFFFFFFF, then
+       LANE_TIMEOUT written to 400. Every lane is dead 440 cycles later with
+       one timeout counted. A message of one lane is released while the others
+       are dead, and each lane rejoins once on its next arrival. Rule: a new
+       timeout applies from the cycle after the apply cycle, also to a counter
+       that has already passed it.
+   * - ``top_commit_status_instrument``
+     - COMMIT of instruments 64, 200, 255 and 128, refused with
+       BAD_INSTRUMENT, between commits of instruments in range that succeed or
+       fail. COMMIT_STATUS reads the command's whole 8-bit instrument beside
+       the status (0x00004008 for instrument 64). Rule: COMMIT_STATUS holds the
+       status and instrument of the last COMMIT.
+   * - ``top_release_end``
+     - the default hold window and skew bound, with the time bus standing at
+       2^64 - 5,000. A new order of lane 0 stamped 2^64 - 31, with every other
+       watermark above it, stays while the bus stands there and is released
+       once the bus moves to 2^64 - 1. Messages of every lane stamped from
+       2^64 - 26 to 2^64 - 1, with ties at 2^64 - 21, 2^64 - 6 and 2^64 - 1
+       and one fill, then leave in (timestamp, rank) order. Rule: the sum of a
+       candidate's timestamp and the hold window saturates at 2^64 - 1.
+   * - ``top_defer_end_time``
+     - a hold window of 16,384 ns and MRT defer mode with a dwell of 3,000 ns.
+       A cancel deferred into the last bucket takes effect by a time event once
+       every watermark and the time bus stand at 2^64 - 1. The event counter
+       then stays still for 2,000 cycles, and a further heartbeat at 2^64 - 1
+       is rejected with TS_REGRESSION. Rule: the releasable point follows the
+       same saturating time test, and a time event goes out only into a later
+       bucket.
+   * - ``top_time_event_end``
+     - the same with a hold window of 64 ns, where the releasable point
+       reaches the last bucket under either form of the time test
 
 Gate-level simulation
 =====================

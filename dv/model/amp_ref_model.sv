@@ -300,6 +300,20 @@ package amp_ref_model_pkg;
     return diff;
   endfunction
 
+  // Time test of the release rule. The sum of a timestamp and the hold window saturates at
+  // 2^64 - 1, so a time bus at 2^64 - 1 passes every timestamp.
+  function automatic longint unsigned release_time(input longint unsigned ts,
+                                                   input longint unsigned hold);
+    return (ts > ~64'd0 - hold) ? ~64'd0 : ts + hold;
+  endfunction
+
+  // latest timestamp that passes the time test, the time bus's part of the releasable point
+  function automatic longint unsigned time_test_point(input longint unsigned tod,
+                                                      input longint unsigned hold);
+    if (tod == ~64'd0) return tod;
+    return (tod > hold) ? tod - hold : 0;
+  endfunction
+
   // instrument settings with the reference price at the band's low end and STP off
   function automatic instr_cfg_t instrument_config(
       input int tick, input int unsigned lot, input int band_low, input int band_high,
@@ -806,7 +820,7 @@ package amp_ref_model_pkg;
       engine_event(ev, 0);
     endfunction
 
-    // Releasable point of the sequencer, given the time bus less the hold window. Messages
+    // Releasable point of the sequencer, given the time bus's part (time_test_point). Messages
     // that the model holds wait for a watermark in the design too.
     function longint unsigned releasable_point(longint unsigned bus_point);
       longint unsigned point = bus_point;

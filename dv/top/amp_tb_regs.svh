@@ -25,6 +25,7 @@ localparam logic [AxilAddrWidth-1:0] RegSessionIndex = 16'h0404;
 localparam logic [AxilAddrWidth-1:0] RegSessionData = 16'h0408;
 localparam logic [AxilAddrWidth-1:0] RegSessionDoorbell = 16'h040C;
 localparam logic [AxilAddrWidth-1:0] RegCounterClear = 16'h0500;
+localparam logic [AxilAddrWidth-1:0] RegEventCountLow = 16'h0510;
 localparam logic [AxilAddrWidth-1:0] RegFillCountLow = 16'h0518;
 localparam logic [AxilAddrWidth-1:0] RegMassCancelCountLow = 16'h0520;
 localparam logic [AxilAddrWidth-1:0] RegDeferredCountLow = 16'h0528;

@@ -416,7 +416,7 @@ package amp_top_env_pkg;
     // TIME EVENTS
     // -------------------------------------------------------------------------
     function longint unsigned releasable_point();
-      return model.releasable_point((vif.tod > hold_ns) ? vif.tod - hold_ns : 0);
+      return model.releasable_point(time_test_point(vif.tod, hold_ns));
     endfunction
 
     // Time events cannot be seen at the ports, so the model takes one as soon as the point it
@@ -464,7 +464,7 @@ package amp_top_env_pkg;
 
     function bit point_held();
       return gw_hold && lanes_quiet_frames() && vif.cycle >= point_value_cycle + PointSettleCycles &&
-          point_value + hold_ns + BucketGuardNs < vif.tod;
+          release_time(point_value, hold_ns + BucketGuardNs) < vif.tod;
     endfunction
 
     // Drain the wheel by time events alone, then everything else.
@@ -667,7 +667,7 @@ package amp_top_env_pkg;
     task wait_released();
       wait_lanes_idle();
       while (!model.all_released()) @(posedge vif.clk);
-      while (vif.tod < model.last_released_ts + hold_ns) @(posedge vif.clk);
+      while (vif.tod < release_time(model.last_released_ts, hold_ns)) @(posedge vif.clk);
       repeat (32) @(posedge vif.clk);
     endtask
 

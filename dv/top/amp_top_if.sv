@@ -6,6 +6,7 @@ interface amp_top_if (
 
   logic                                   rst_n;
   ts_t                                    tod;
+  bit                                     tod_hold;  // a test sets tod itself
   longint unsigned                        cycle;
   logic                                   init_done;
 

@@ -27,12 +27,14 @@ module amp_top_tb;
     longint unsigned step;
     // +tod_start is hex, since Verilator caps a decimal plusarg at 2^63 - 1
     if (!$value$plusargs("tod_start=%h", tod_start)) tod_start = TodStart;
-    top_if.tod   = tod_start;
-    top_if.cycle = 0;
+    top_if.tod      = tod_start;
+    top_if.tod_hold = 0;
+    top_if.cycle    = 0;
     forever begin
       @(posedge clk);
       step = (top_if.cycle % 2 == 1) ? 3 : 2;
-      top_if.tod   <= (top_if.tod > ~64'd0 - step) ? ~64'd0 : top_if.tod + step;
+      if (!top_if.tod_hold)
+        top_if.tod <= (top_if.tod > ~64'd0 - step) ? ~64'd0 : top_if.tod + step;
       top_if.cycle <= top_if.cycle + 1;
     end
   end

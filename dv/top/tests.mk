@@ -388,3 +388,33 @@ TESTS += top_random_defer_long_pnr_shift12
 top_random_defer_long_pnr_shift12_TOP  := amp_top_tb
 top_random_defer_long_pnr_shift12_F    := dv/top/top_tb_pnr.f
 top_random_defer_long_pnr_shift12_ARGS := +seed=209 +test=random_defer_long +frames=12000 +shift=12
+
+TESTS += top_lane_timeout_off
+top_lane_timeout_off_TOP  := amp_top_tb
+top_lane_timeout_off_F    := dv/top/top_tb.f
+top_lane_timeout_off_ARGS := +seed=1 +test=lane_timeout_off
+
+TESTS += top_lane_timeout_cut
+top_lane_timeout_cut_TOP  := amp_top_tb
+top_lane_timeout_cut_F    := dv/top/top_tb.f
+top_lane_timeout_cut_ARGS := +seed=1 +test=lane_timeout_cut
+
+TESTS += top_commit_status_instrument
+top_commit_status_instrument_TOP  := amp_top_tb
+top_commit_status_instrument_F    := dv/top/top_tb.f
+top_commit_status_instrument_ARGS := +seed=1 +test=commit_status_instrument
+
+TESTS += top_release_end
+top_release_end_TOP  := amp_top_tb
+top_release_end_F    := dv/top/top_tb.f
+top_release_end_ARGS := +seed=1 +test=release_end +watchdog=30000
+
+TESTS += top_defer_end_time
+top_defer_end_time_TOP  := amp_top_tb
+top_defer_end_time_F    := dv/top/top_tb.f
+top_defer_end_time_ARGS := +seed=1 +test=defer_end_time +watchdog=30000
+
+TESTS += top_time_event_end
+top_time_event_end_TOP  := amp_top_tb
+top_time_event_end_F    := dv/top/top_tb.f
+top_time_event_end_ARGS := +seed=1 +test=time_event_end +watchdog=30000
