@@ -189,7 +189,8 @@ released when both of these hold:
 
 * every live lane without a buffered head has a watermark at or above the
   candidate's timestamp;
-* ``tod`` has reached the candidate's timestamp plus the hold window.
+* ``tod`` has reached the candidate's timestamp plus the hold window, a sum
+  that saturates at 2^64 - 1.
 
 The hold window is a register, 64 ns to 16,384 ns. While the engine takes
 events, a candidate is released at most 16 cycles after both conditions first
@@ -258,17 +259,19 @@ timestamp is that of the newest released event of any kind.
 
 When nothing is releasable, the sequencer computes the releasable point: the
 lowest of the watermarks of live lanes without a head, one less than the
-smallest head timestamp, and ``tod`` minus the hold window. When the releasable
-point falls in a later bucket than the last released timestamp, one time event
-stamped with the releasable point is released. Buckets are the timestamp
-shifted right by the bucket shift. Time events produce no report and no
-market data, and take no sequence number (their sequence field is zero). They
-only let deferred cancels take effect on time. Because they depend on the time
-bus, event sequence numbers are left a function of the ordered stream alone.
+smallest head timestamp, and the latest timestamp that passes the time test.
+When the releasable point falls in a later bucket than the last released
+timestamp, one time event stamped with the releasable point is released.
+Buckets are the timestamp shifted right by the bucket shift. Time events
+produce no report and no market data, and take no sequence number (their
+sequence field is zero). They only let deferred cancels take effect on time.
+Because they depend on the time bus, event sequence numbers are left a function
+of the ordered stream alone.
 
 The releasable point is recomputed from a settled snapshot, so a stale value
 can only be too low, and no time event goes out in a decision that revives a
-lane. The next bucket begins at ``(last released timestamp | (2^shift - 1)) + 1``.
+lane. The next bucket begins at
+``(last released timestamp | (2^shift - 1)) + 1``, taken without wrap.
 
 Admin commands from the registers and lane-down events (a lane declared dead
 with cancel-on-disconnect set) wait in a queue. A lane's lane-down event always

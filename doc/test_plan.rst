@@ -29,13 +29,16 @@ Areas
        regression and the future bound at and past its limit, line rate,
        backpressure isolation, reset in mid-frame, CRC vectors sealed by zlib
    * - sequencer
-     - ``seq_*`` (30)
+     - ``seq_*`` (31)
      - the (timestamp, rank) merge on random traffic, tie rotation, DR-1,
        DR-10, DR-11, both timeouts, a lane timeout written in mid-silence as
        0, raised or lowered below the silence already counted
        (``seq_timeout_off``, ``seq_timeout_lower``), rejoin and late rejects,
-       time events, admin and lane-down order, release rate and latency, and
-       one test per counterexample of the Murphi models
+       time events, admin and lane-down order, release rate and latency, the
+       release at a time bus of 2^64 - 1 of a head within the hold window of
+       the top, with no time event after it in the last bucket, and a time
+       event stamped 2^64 - 1 (``seq_time_top``), and one test per
+       counterexample of the Murphi models
    * - instrument control
      - ``instr_*`` (8)
      - every validation reason and boundary, the level index over random bands,

@@ -15,7 +15,7 @@ module amp_seq_time_point
     input  logic [ Lanes-1:0]             live,
     input  logic                          time_limit_low,
     input  logic [TsBits-1:0]             time_limit,
-    input  logic [TsBits-1:0]             boundary,        // first timestamp of the next bucket
+    input  logic [  TsBits:0]             boundary,        // first timestamp of the next bucket
     output logic                          point_valid,
     output logic                          point_due,
     output logic [TsBits-1:0]             point
@@ -110,7 +110,7 @@ module amp_seq_time_point
 
   always_ff @(posedge clk) begin
     root_q  <= lower(node[0], '{none: 1'b0, low: time_limit_low, value: time_limit});
-    due_q   <= !root_q.low && root_q.value >= boundary;
+    due_q   <= !root_q.low && {1'b0, root_q.value} >= boundary;
     point_q <= root_q.value;
   end
 

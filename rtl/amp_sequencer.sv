@@ -45,10 +45,15 @@ module amp_sequencer
   } action_e;
 
   // TIME BUS
-  // The time bus is registered, then the hold window is taken off in a stage of its own.
+  // The time bus is registered, then the hold window is taken off in a stage of its own. A
+  // timestamp plus the hold window saturates at the top of time, so a time bus of all ones (at the
+  // compared width) passes every timestamp.
   ts_t    tod_q;
+  logic   tod_top;
   logic   time_limit_low_q;
   stamp_t time_limit_q;
+
+  assign tod_top = tod_q[TsBits-1:0] == '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,8 +62,13 @@ module amp_sequencer
       time_limit_q     <= '0;
     end else begin
       tod_q <= tod;
-      {time_limit_low_q, time_limit_q} <= {1'b0, tod_q[TsBits-1:0]} -
-          (TsBits + 1)'(cfg.hold_window);
+      if (tod_top) begin
+        time_limit_low_q <= 1'b0;
+        time_limit_q     <= '1;
+      end else begin
+        {time_limit_low_q, time_limit_q} <= {1'b0, tod_q[TsBits-1:0]} -
+            (TsBits + 1)'(cfg.hold_window);
+      end
     end
   end
 
@@ -192,15 +202,15 @@ module amp_sequencer
   );
 
   // TIME EVENTS
-  stamp_t boundary_q;
-  stamp_t bucket_mask_q;  // low bits of a bucket
-  logic   point_valid;
-  logic   point_due;
-  stamp_t point;
+  logic   [TsBits:0] boundary_q;  // one bit wider, so the last bucket has no next one
+  stamp_t            bucket_mask_q;  // low bits of a bucket
+  logic              point_valid;
+  logic              point_due;
+  stamp_t            point;
 
   always_ff @(posedge clk) begin
     bucket_mask_q <= ~({TsBits{1'b1}} << bucket_shift);
-    boundary_q    <= (last_ts_q | bucket_mask_q) + 1'b1;
+    boundary_q    <= {1'b0, last_ts_q | bucket_mask_q} + 1'b1;
   end
 
   amp_seq_time_point #(

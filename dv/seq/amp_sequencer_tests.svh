@@ -769,6 +769,7 @@ task automatic run_test(string name);
     "lane_enable":        test_lane_enable();
     "timeout_off":        test_timeout_off();
     "timeout_lower":      test_timeout_lower();
+    "time_top":           test_time_top();
     default:              fail({"unknown test ", name});
   endcase
 endtask
@@ -879,5 +880,46 @@ task automatic test_timeout_lower();
     end else if (delay > 3) begin
       fail($sformatf("timeout lower: lane %0d dead %0d cycles after the write", l, delay));
     end
+  end
+endtask
+
+task automatic set_tod(ts_t value);
+  @(negedge clk);
+  tod_frozen = 1'b1;
+  tod <= value;
+endtask
+
+// at a time bus of 2^64 - 1 a head within the hold window of the top is released, and nothing
+// follows it in the last bucket; then, after a reset, heartbeats at 2^64 - 1 give one time event
+task automatic test_time_top();
+  ts_t top = '1;
+  configure_reset_values();
+  set_tod(top - 5000);
+  send(0, MSG_NEW, top - 30, cycle);
+  for (int unsigned l = 1; l < NumLanes; l++) begin
+    send(l, MSG_HEARTBEAT, top - 20, cycle);
+  end
+  repeat (100) @(posedge clk);
+  if (events_of(EV_MESSAGE) != 0) begin
+    fail("time top: message released inside the hold window");
+  end
+  set_tod(top);
+  repeat (100) @(posedge clk);
+  if (released_count(0) != 1) begin
+    fail("time top: message within the hold window of 2^64 not released");
+  end
+  if (released[released.size()-1].kind != EV_MESSAGE) begin
+    dump_events(4);
+    fail("time top: event after the message in the last bucket");
+  end
+
+  reset_dut();
+  for (int unsigned l = 0; l < NumLanes; l++) begin
+    send(l, MSG_HEARTBEAT, top, cycle);
+  end
+  repeat (100) @(posedge clk);
+  if (released.size() != 1 || released[0].kind != EV_TIME || released[0].ts != top) begin
+    dump_events(4);
+    fail("time top: one time event stamped 2^64 - 1 expected");
   end
 endtask

@@ -1,6 +1,6 @@
 SEQ_TESTS := basic merge_random merge_backpressure ties2 ties8 dr10 dr1 stall_timeout slow_lane \
   time_events idle dr11 rate latency admin refill rank_next dead_lane rejoin_time rejoin_due down_order \
-  rejoin_snapshot reset random_timeouts timeout_off timeout_lower
+  rejoin_snapshot reset random_timeouts timeout_off timeout_lower time_top
 
 define seq_test
 TESTS += seq_$(1)
