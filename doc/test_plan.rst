@@ -118,9 +118,9 @@ Areas
      - lanes to reports against the reference model, corrupted ingress,
        backpressure, DR-4, DR-13, reset in mid-traffic, the first access after
        initialization, lane timeout and rejoin counts, lane timeout writes, the
-       live instrument words and COMMIT_STATUS after commits, the four measured targets, the throughput mix over
-       1, 2 and 4 instruments (``top_perf_throughput_1``, ``_2``, ``_4``),
-       deferred cancels (late,
+       live instrument words and COMMIT_STATUS after commits, the four
+       measured targets, the throughput mix over 1, 2 and 4 instruments
+       (``top_perf_throughput_1``, ``_2``, ``_4``), deferred cancels (late,
        reused handle, dwell edge, wheel turn, jumps, time events, WHEEL_FULL,
        BUCKET_SHIFT refused), STP in every mode, mass cancels, lane down,
        session down and purge in mid-traffic, a call auction beside continuous
