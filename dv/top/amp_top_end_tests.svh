@@ -149,7 +149,7 @@ task test_release_end();
   hold_time(TimeEnd);
   while (!expectations_empty()) @(posedge vif.clk);
 
-  // ties at 2^64 - 20, 2^64 - 5 and 2^64 - 1, and a fill of the first order
+  // ties at 2^64 - 21, 2^64 - 6 and 2^64 - 1, and a fill of the first order
   frames.delete();
   frames.push_back(send_at(2, new_order(ORD_LIMIT, SIDE_BUY, 0, 3, 'hB2, 115, 10), TimeEnd - 25));
   frames.push_back(send_at(0, new_order(ORD_LIMIT, SIDE_SELL, 0, 1, 'hB0, 190, 10), TimeEnd - 20));
