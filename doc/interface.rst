@@ -298,7 +298,7 @@ written by software. A commit copies the shadow entry to the live entry.
 =========== ======= ==================================================================
 field       width   meaning
 =========== ======= ==================================================================
-tick        32      price units per tick, at least 1
+tick        32      price units per tick, 1 to 2^31 - 1
 lot         32      quantity units per lot, at least 1
 band_low    32      lowest accepted price, signed
 band_high   32      highest accepted price, signed
@@ -672,10 +672,10 @@ STATE         BAD_INSTRUMENT, BAD_STATE (state 3), BAD_TICK (the live tick is 0 
               the new state is not halted); then the state changes and a state
               message goes out on market data, after the uncross for a change into
               continuous (BOOK_CROSSED when the book stays crossed)
-COMMIT        BAD_INSTRUMENT, NOT_HALTED, BAD_TICK (tick 0), BAD_LOT (lot 0),
-              BAD_BAND (band_low above band_high, or the span not a multiple of tick),
-              BAND_TOO_WIDE (span over 511 ticks), DWELL_TOO_LONG (over 15 buckets),
-              BOOK_NOT_EMPTY (tick or band changed while orders rest)
+COMMIT        BAD_INSTRUMENT, NOT_HALTED, BAD_TICK (tick 0, or 2^31 or more), BAD_LOT
+              (lot 0), BAD_BAND (band_low above band_high, or the span not a multiple
+              of tick), BAND_TOO_WIDE (span over 511 ticks), DWELL_TOO_LONG (over 15
+              buckets), BOOK_NOT_EMPTY (tick or band changed while orders rest)
 BUCKET_SHIFT  BAD_SHIFT (outside 6 to 20), BOOK_NOT_EMPTY, WHEEL_NOT_EMPTY,
               DWELL_TOO_LONG (a live dwell over 15 buckets of the new size)
 SESSION_UP    opens the engine session
