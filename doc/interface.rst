@@ -32,6 +32,10 @@ timer wheel entries            4,096      4,096        16
 lane buffer (messages)         64         64           4
 ============================== ========== ============ ===========
 
+Numbers in the text are those of the full size, and the other sizes use their
+values from this table. At proof size, for example, FIELD refuses a session at
+or above 4 and BAND_TOO_WIDE a span over 7 ticks.
+
 Timestamps are 64-bit nanoseconds, sequence numbers 48 bits, prices 32-bit
 two's complement in the instrument's price unit, quantities 32 bits unsigned
 and level aggregates 48 bits. Client order IDs are 64 bits and accounts 16.
