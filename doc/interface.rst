@@ -793,23 +793,27 @@ Reports of one event are contiguous and in this order:
 * a deferred cancel that takes effect gives, ahead of the event that made it
   due, one CANCELLED with reason DEFERRED or one DEFER_LATE.
 
-Fields that a report type does not use are zero. A REJECT echoes the
-message's side, order type, instrument, lane, session, client order ID, price
-and quantity. ACK_NEW, and the CANCELLED of a market order, carry the price of
-the message. ACK_CANCEL and a REPLACE_FILLED cancel carry the order's price and
-its open quantity as the quantity. DEFERRED carries the same fields as
-ACK_CANCEL, with reason 0 for a cancel message and MASS_CANCEL for a mass
-cancel. A CANCELLED of a resting order (STP, a walk or a deferred cancel)
-carries that order's side, order type, instrument, lane, session, client order
-ID, price and filled quantity, its open quantity as the quantity, and leaves
-0. A CANCELLED of an aggressor that STP stopped, a new order or a replace,
-carries the message's price, its open quantity as the quantity and its filled
-quantity. DEFER_LATE carries the lane, session and client order ID of the cancel
-message, or of the order when a mass cancel deferred it, and the instrument
-and side of the order it named. A MASS_SUMMARY of a lane-down event
-carries only the lane besides its counts. A LANE_REJECT carries the received type,
-reason, lane, session, instrument, timestamp and client order ID, and zero
-elsewhere. The state byte of market data is zero except in state messages.
+Fields that a report type does not use are zero. A REJECT echoes the message's
+side, order type, instrument, lane, session, client order ID, price and
+quantity. ACK_NEW, and the CANCELLED of a market order, carry the price of the
+message. ACK_CANCEL and a REPLACE_FILLED cancel carry the order's price, its
+open quantity as the quantity, and its filled quantity. DEFERRED carries the
+same fields as ACK_CANCEL, with leaves 0, reason 0 for a cancel message and
+reason MASS_CANCEL for a mass cancel. A CANCELLED of a resting order (STP, a
+walk or a deferred cancel) carries that order's side, order type, instrument,
+lane, session, client order ID, price and filled quantity, its open quantity as
+the quantity, and leaves 0. A CANCELLED of an aggressor that STP stopped, a new
+order or a replace, carries the message's price, its open quantity as the
+quantity and its filled quantity. DEFER_LATE carries the lane, session and
+client order ID of the cancel message, or of the order when a mass cancel
+deferred it, and the instrument and side of the order it named. A MASS_SUMMARY
+of a lane-down event carries its reason, the lane, its counts, its event
+sequence number and its stamp, and zero elsewhere. An ADMIN report carries the
+instrument, lane and session of ADMIN_TARGET, whatever the command. A
+LANE_REJECT carries the received type, reason, lane, session, instrument,
+timestamp and client order ID, and zero elsewhere. Fields that a truncated
+frame did not reach are zero. The state byte of market data is zero except in
+state messages.
 
 Match IDs count fills from 1 after reset, the fills of crossing orders and of
 uncrosses in one series. Each fill's two reports and its trade message carry
