@@ -605,6 +605,9 @@ rule the uncross level has
 4    the lower price
 ==== ===========================================
 
+Every pass applies rule 3 with the reference price in force before the STATE
+command.
+
 Execution
 ^^^^^^^^^
 
@@ -857,7 +860,8 @@ message follows the ADMIN report.
 
 Every accepted STATE command produces one state message, also when the
 instrument was already in that state, except a command whose uncross ends with
-BOOK_CROSSED.
+BOOK_CROSSED. For STATE to halted with the purge flag, the state message comes
+before the level messages of the purge.
 
 Sequence numbers and merge
 ==========================
