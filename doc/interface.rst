@@ -384,11 +384,10 @@ The directory maps the key (lane, session, client order ID) of every resting
 order to its order. It holds an entry exactly for each resting order, so an
 order that fills completely on entry leaves none, and its ID may be used again.
 
-The key is packed as the 77-bit value ``{lane[2:0], session[9:0], coid[63:0]}``
-and extended with three zero bits to 80 bits. Each of the two banks hashes it
-with a CRC computed most significant bit first, initial value zero, without
-reflection or final XOR, and takes the low bits of the remainder as its set
-index (13 bits at full size, 9 at layout size).
+The key is the 80-bit value ``{3'b000, lane[2:0], session[9:0], coid[63:0]}``.
+Each of the two banks hashes it with a CRC computed most significant bit first,
+initial value zero, without reflection or final XOR, and takes the low bits of
+the remainder as its set index (13 bits at full size, 9 at layout size).
 
 ==== ============
 bank polynomial
@@ -400,8 +399,9 @@ bank polynomial
 Each set has four ways. An order goes into the set with fewer valid ways (bank
 0 on a tie) and there into the lowest free way. The place is chosen when the
 event looks up its key, before its own fills remove any entries. Every new,
-cancel and replace that passes the checks of instrument control looks up its
-key, even when the book then rejects it.
+cancel and replace looks up its key unless it fails one of the checks STATE,
+QTY_ZERO, QTY_MAX, PRICE_BAND, TICK and LOT, also when it is refused with
+SESSION_CLOSED or the book then rejects it.
 
 When an add of a key that is not in the directory finds both sets full, one of
 the eight entries in those sets is moved to its own set in the other bank. The
