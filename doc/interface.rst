@@ -157,10 +157,11 @@ code name              a message is rejected when
 9    TS_FUTURE         the timestamp is more than the skew bound ahead of ``tod``
 ==== ================= =======================================================================
 
-``tod`` is sampled on the handshake cycle of the eighth beat. Only an accepted message or
-heartbeat updates the lane's last accepted timestamp, which is zero after
-reset. A rejected message changes nothing but counters, and produces one lane
-reject report. Rejected frames cost only their own lane's cycles.
+``tod`` and the skew bound are sampled on the handshake cycle of the eighth
+beat. Only an accepted message or heartbeat updates the lane's last accepted
+timestamp, which is zero after reset. A rejected message changes nothing but
+counters, and produces one lane reject report. Rejected frames cost only their
+own lane's cycles.
 
 Each lane holds its reject records in a small queue toward the report stream.
 While that queue is full, only that lane's ``s_tready`` is low.
@@ -171,8 +172,8 @@ Lane session table
 Each lane has a table of 1,024 sessions with an enable bit and a 16-bit
 account, written through the registers. The account of the sending session
 travels with every accepted message and is the only account the engine uses.
-A register write and a message lookup of the same entry can meet in one
-cycle. The message then sees the value before the write.
+A message sees a session write whose apply cycle is at least two cycles before
+the handshake of its eighth beat, and no later one.
 
 Sequencing
 ==========
@@ -898,7 +899,9 @@ deferred cancel and a reused handle              the cancel gives DEFER_LATE and
 several buckets made due by one event            oldest due bucket first, each in deferral order,
                                                  all before that event
 mass cancel and an order with a deferred cancel  the order is skipped and counted
-session table write and a message of that entry  the message sees the value before the write
+session table write and a message of that entry  the message sees the write only when its apply
+                                                 cycle is at least two cycles before the handshake
+                                                 of the message's eighth beat
 shadow write and a commit                        the commit copies the shadow as it stands when the
                                                  commit takes effect in the engine
 register writes, admin pushes and counters       see the Registers section
