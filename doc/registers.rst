@@ -215,9 +215,9 @@ counts every lane checker reject, late reject and engine reject with reason
 publisher takes them from the sequencer. Reject counters are 32 bits and stop
 at 0xFFFFFFFF.
 
-The event counter counts every event that leaves the book stages, admin and
-time events included, and the fill counter every fill. Five more count the
-engine's cancels:
+The event counter counts every sequenced event and every time event. Deferred
+cancels and the cancels of a walk are not counted. The fill counter counts
+every fill. Five more count the engine's cancels:
 
 * the mass cancel counter counts mass cancel messages whose walk over the book
   has finished, and not the walks of lane-down events;
